@@ -1,0 +1,604 @@
+Oyonnax-MIMO interface specification
+=====================================
+
+Oyonnax-MIMO is a linear MMSE uplink MIMO detector. You program it through an
+APB4 port with descriptors, one per job. The block reads channel estimates,
+noise variances and received samples over its AXI4 master, writes 8-bit
+max-log LLRs and per-layer SINR reports back to memory, and posts one
+completion record per descriptor. This document specifies everything that
+can be observed at the ports. The arithmetic that produces the LLR and SINR
+values is specified in the microarchitecture document, section Arithmetic.
+
+Ports
+-----
+
+One clock runs the whole block, including both bus ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - clk_i
+     - in
+     - 1
+     - Clock, 384 MHz nominal
+   * - rst_ni
+     - in
+     - 1
+     - Asynchronous active-low reset, released synchronously inside
+   * - apb_psel_i, apb_penable_i, apb_pwrite_i
+     - in
+     - 1
+     - APB4 control
+   * - apb_paddr_i
+     - in
+     - 12
+     - Byte address, bits 1:0 ignored
+   * - apb_pwdata_i, apb_prdata_o
+     - in, out
+     - 32
+     - Write and read data
+   * - apb_pstrb_i
+     - in
+     - 4
+     - Ignored, every write is a full word
+   * - apb_pprot_i
+     - in
+     - 3
+     - Ignored
+   * - apb_pready_o, apb_pslverr_o
+     - out
+     - 1
+     - Ready and error
+   * - m_axi_aw*, m_axi_w*, m_axi_b*
+     - 
+     - 
+     - AXI4 write channels, ID 4 bits, address 32 bits, data 256 bits
+   * - m_axi_ar*, m_axi_r*
+     - 
+     - 
+     - AXI4 read channels
+   * - irq_o
+     - out
+     - 1
+     - Level interrupt
+
+The AXI master port carries awid, awaddr, awlen, awsize, awburst, awlock,
+awcache, awprot, awqos, awvalid and awready, then wdata, wstrb, wlast, wvalid
+and wready, bid, bresp, bvalid and bready, the read address channel with the
+same fields as the write address channel, and rid, rdata, rresp, rlast,
+rvalid and rready. All names are prefixed with m_axi\_ and suffixed with _o
+or _i.
+
+Reset
+~~~~~
+
+rst_ni resets every control flop of the block. The release of rst_ni is
+synchronized to clk_i with two flops, so the block leaves reset on the
+second rising edge after rst_ni rises. While the internal reset is active,
+apb_pready_o is low, and every AXI valid and ready output is low, so no port
+accepts a transfer. An APB or AXI transfer that starts in the first cycle
+after the internal reset ends completes normally. The descriptor queue and
+the completion queue are empty after reset, and no record survives a reset.
+The system must reset the AXI interconnect port together with the block,
+because bursts in flight are abandoned.
+
+The soft reset (CTRL.SOFT_RESET) is described under Errors, abort and soft
+reset. It does not touch the registers or the completion queue.
+
+APB protocol
+~~~~~~~~~~~~
+
+Every APB transfer completes without wait states: apb_pready_o is high in
+every access phase once the block is out of reset. apb_pslverr_o is high in
+the access phase of a refused push, a pop from an empty completion queue and
+an access to an address outside the register map. A transfer with PSLVERR
+changes no state other than the sticky overflow bit. Reads of write-only
+locations return zero.
+
+AXI protocol
+~~~~~~~~~~~~
+
+The master issues INCR bursts of 32-byte beats (awsize and arsize 5) with
+awcache and arcache 4'b0011, awprot and arprot 0, awlock and arlock 0 and
+awqos and arqos 0. No burst crosses a 4 KB boundary. At most 8 read bursts
+and 8 write bursts are outstanding. Read bursts for H and noise use ARID 0,
+read bursts for IQ use ARID 1, and every write uses AWID 0. rready_o and
+bready_o are high whenever the block is out of reset. W beats follow their
+AW in order, and a write burst is issued only when all of its data is ready,
+so W never stalls in the middle of a burst on the block's side.
+
+Register map
+------------
+
+All registers are 32 bits wide. Offsets are byte offsets on the APB port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x4F59584D
+     - Block identifier
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - Major version in bits 31:16, minor in 15:0
+   * - 0x008
+     - CTRL
+     - RW, W1
+     - 0
+     - Enable and commands
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0
+     - Activity and queue levels
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - Interrupt causes
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - Interrupt enables
+   * - 0x018
+     - ENTRIES
+     - RO
+     - 0
+     - Descriptor entries in use
+   * - 0x020
+     - PERF_CYCLES
+     - RO
+     - 0
+     - Cycles with a job in flight
+   * - 0x024
+     - PERF_QR_BUSY
+     - RO
+     - 0
+     - Cycles with the QR engine busy
+   * - 0x028
+     - PERF_EQ_BUSY
+     - RO
+     - 0
+     - Cycles with the equalizer busy
+   * - 0x040 to 0x07C
+     - DESC0 to DESC15
+     - WO
+     - 
+     - Descriptor window
+   * - 0x080
+     - DESC_PUSH
+     - WO
+     - 
+     - Push the descriptor in the window
+   * - 0x0C0 to 0x0DC
+     - CMPL0 to CMPL7
+     - RO
+     - 0
+     - Oldest completion record
+   * - 0x0E0
+     - CMPL_POP
+     - WO
+     - 
+     - Remove the oldest completion record
+
+Every other offset is unmapped and answers with PSLVERR.
+
+CTRL
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Field
+     - Access
+     - Description
+   * - 0
+     - ENABLE
+     - RW
+     - Jobs are started from the queue only while ENABLE is 1
+   * - 1
+     - ABORT
+     - W1
+     - Kill every started job that is not complete
+   * - 2
+     - FLUSH
+     - W1
+     - Complete every queued, unstarted descriptor with FLUSHED
+   * - 3
+     - SOFT_RESET
+     - W1
+     - Kill started jobs, flush the queue, then clear the datapath
+   * - 4
+     - PERF_CLEAR
+     - W1
+     - Clear the three performance counters
+
+Bits 1 to 4 read as zero. Writing 0 to them has no effect. Bits 31:5 are
+reserved, read as zero and ignore writes.
+
+STATUS
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Description
+   * - 0
+     - BUSY
+     - At least one started job has not posted its record
+   * - 1
+     - SOFT_RESET_ACTIVE
+     - A soft reset has been requested and the clear has not finished
+   * - 12:8
+     - DESC_LEVEL
+     - Descriptors pushed and not yet started (0 to 16)
+   * - 18:16
+     - JOBS_ACTIVE
+     - Started jobs without a posted record (0 to 4)
+   * - 28:24
+     - CMPL_LEVEL
+     - Records posted and not yet popped (0 to 16)
+
+ENTRIES holds, in bits 4:0, the number of descriptors pushed whose record has
+not been popped. It is the sum of DESC_LEVEL, JOBS_ACTIVE and CMPL_LEVEL
+apart from the cycles in which a descriptor passes from the queue to the job
+side.
+
+IRQ_STATUS and IRQ_ENABLE
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Cause
+     - Set when
+   * - 0
+     - DONE
+     - a record is posted whose descriptor has IRQ set, or whose status is not OK
+   * - 1
+     - ERROR
+     - a record is posted whose status is not OK
+   * - 2
+     - OVERFLOW
+     - a push is refused
+   * - 3
+     - SOFT_RESET_DONE
+     - the clear of a soft reset has finished
+
+A cause bit stays set until software writes 1 to it. If a cause is set by an
+event in the same cycle as a write of 1 clears it, the bit stays set. irq_o
+is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. irq_o is driven
+from a flop, so it follows IRQ_STATUS and IRQ_ENABLE one cycle later.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+The three counters are 32 bits and wrap. PERF_CYCLES counts every cycle in
+which STATUS.BUSY is set. PERF_QR_BUSY counts every cycle in which the QR
+engine holds at least one matrix of an accepted task pair, from the first
+row read to the last filter write. PERF_EQ_BUSY counts every cycle in which
+the equalizer issues multiply-accumulate work for an RE. CTRL.PERF_CLEAR
+sets all three to zero. A counter event in the same cycle as PERF_CLEAR is
+lost.
+
+Descriptors
+-----------
+
+A descriptor is 16 words. You write it into DESC0 to DESC15 in any order and
+then write any value to DESC_PUSH. Words that are not written keep the value
+of the previous descriptor written to that window, so write all 16.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+     - Rule
+   * - 0
+     - 15:0
+     - TAG
+     - Copied to the record
+   * - 0
+     - 16
+     - IRQ
+     - Set IRQ_STATUS.DONE when this job completes
+   * - 1
+     - 3:0
+     - M, receive antennas
+     - 1 to 8
+   * - 1
+     - 7:4
+     - N, layers
+     - 1 to M
+   * - 1
+     - 11:8
+     - QM, bits per symbol
+     - 2, 4, 6 or 8
+   * - 1
+     - 15:12
+     - S, data symbols
+     - 1 to 14
+   * - 1
+     - 16
+     - TWO_OCC
+     - 0 for one DMRS occasion, 1 for two
+   * - 1
+     - 23:20
+     - SPLIT
+     - 0 with one occasion, 1 to S-1 with two
+   * - 2
+     - 8:0
+     - PRB_START
+     - PRB_START + PRB_COUNT at most 273
+   * - 2
+     - 24:16
+     - PRB_COUNT
+     - 1 to 273
+   * - 3
+     - 31:0
+     - H_BASE
+     - multiple of 32
+   * - 4
+     - 31:0
+     - H_PRB_STRIDE
+     - multiple of 32
+   * - 5
+     - 31:0
+     - H_OCC_STRIDE
+     - multiple of 32
+   * - 6
+     - 31:0
+     - NOISE_BASE
+     - multiple of 4
+   * - 7
+     - 31:0
+     - NOISE_PRB_STRIDE
+     - multiple of 4
+   * - 8
+     - 31:0
+     - IQ_BASE
+     - multiple of 32
+   * - 9
+     - 31:0
+     - IQ_SYM_STRIDE
+     - multiple of 32
+   * - 10
+     - 31:0
+     - IQ_PRB_STRIDE
+     - multiple of 32
+   * - 11
+     - 31:0
+     - LLR_BASE
+     - multiple of 2
+   * - 12
+     - 31:0
+     - LLR_SYM_STRIDE
+     - multiple of 2
+   * - 13
+     - 31:0
+     - LLR_PRB_STRIDE
+     - multiple of 2
+   * - 14
+     - 31:0
+     - SINR_BASE
+     - multiple of 32
+   * - 15
+     - 31:0
+     - SINR_PRB_STRIDE
+     - multiple of 32
+
+Bits not listed are reserved and ignored. A descriptor that breaks any rule
+in the table is invalid. An invalid descriptor touches no memory and
+completes, in order, with status INVALID_DESCRIPTOR. Its record carries the
+tag and zero in every other field. Address arithmetic wraps modulo 2^32.
+
+The job covers PRBs PRB_START to PRB_START + PRB_COUNT - 1. Data symbol s
+(0 to S-1) uses the filter of occasion 0 when s is below SPLIT, and of
+occasion 1 otherwise. With one occasion every symbol uses occasion 0.
+
+Jobs
+----
+
+Up to 16 descriptors can be pushed, started or waiting to be popped as
+records at once. Each pushed descriptor holds an entry from its push until
+its record is popped. A push while ENTRIES is 16, or while
+STATUS.SOFT_RESET_ACTIVE is set, is refused with PSLVERR, sets
+IRQ_STATUS.OVERFLOW and writes nothing.
+
+While CTRL.ENABLE is set, the block starts queued descriptors in push order.
+Up to four jobs are started at once, and a job of one shape can be in flight
+behind a job of another shape without draining. Completion records are
+posted strictly in push order, whatever the order in which the jobs finish.
+A record is posted only when every LLR and SINR byte of the job has been
+written and every write of the job has been answered.
+
+Memory layout
+-------------
+
+Complex samples are 32 bits, with I in bits 15:0 and Q in bits 31:16, both
+signed two's complement. H and y share one scale, so that y = H x + n for
+constellation points x of unit mean energy. The noise variance is an
+unsigned 32-bit integer in units of that scale squared. PRB indices in
+addresses are absolute, so a job that starts at PRB 100 writes into a
+slot-wide buffer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Address of one item
+     - Layout inside the item
+   * - H, PRB p, occasion o
+     - H_BASE + p H_PRB_STRIDE + o H_OCC_STRIDE
+     - element (m, n) at (m N + n) 4
+   * - noise, PRB p
+     - NOISE_BASE + p NOISE_PRB_STRIDE
+     - one unsigned 32-bit word
+   * - IQ, PRB p, symbol s
+     - IQ_BASE + s IQ_SYM_STRIDE + p IQ_PRB_STRIDE
+     - RE c, antenna m at (c P + m) 4
+   * - LLR, PRB p, symbol s
+     - LLR_BASE + s LLR_SYM_STRIDE + p LLR_PRB_STRIDE
+     - RE c, layer k, bit b at c N QM + k QM + b
+   * - SINR report, PRB p, occasion o
+     - SINR_BASE + p SINR_PRB_STRIDE + o 16
+     - layer k at 2k, unsigned 16 bits
+
+The IQ pitch P is M rounded up to 1, 2, 4 or 8, and pad samples are read but
+ignored. Each LLR is one signed byte. Within an LLR block, the byte order is
+RE-major, then layer, then bit, with bit b numbered as in TS 38.211 section
+5.1 (b(0) first). Two neighbouring LLR blocks can share a 32-byte beat. They
+are written by separate bursts with disjoint byte strobes, so their order is
+free. The block writes only the bytes of its LLR blocks and SINR reports; no
+other byte of memory is written.
+
+The H, noise and IQ items that a job reads are fixed by the descriptor. The
+order of the reads and the grouping of writes into bursts are free, and a
+testbench checks memory contents, not bursts. A killed job may leave any
+value in the LLR and SINR bytes of its own job and writes nothing elsewhere.
+
+Completion records
+------------------
+
+A record is 8 words and is read through CMPL0 to CMPL7, which show the
+oldest record. CMPL_POP removes it. The window reads as zero when the
+completion queue is empty.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - 0
+     - 15:0
+     - TAG from the descriptor
+   * - 0
+     - 19:16
+     - STATUS
+   * - 1
+     - 31:0
+     - FAIL_ADDR, the address of the first failing burst, else 0
+   * - 2
+     - 31:0
+     - RE_COUNT, data REs equalized (PRB_COUNT x 12 x S for an OK job)
+   * - 3
+     - 31:0
+     - SAT_COUNT, LLRs whose value before saturation was outside -127 to 127
+   * - 4
+     - 15:0
+     - SINGULAR_COUNT, tasks found singular
+   * - 4
+     - 31:16
+     - FLOORED_COUNT, tasks whose noise variance was raised to the floor
+   * - 5
+     - 31:0
+     - CYCLES, from the cycle the job started to the cycle its record was posted
+   * - 6, 7
+     - 
+     - reserved, zero
+
+A task is one PRB and occasion of a job. SAT_COUNT, SINGULAR_COUNT and
+FLOORED_COUNT follow the definitions of the microarchitecture document,
+section Arithmetic. For a record whose status is not OK, words 2 to 5 are
+undefined. Reserved bits read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Status
+     - Meaning
+   * - 0
+     - OK
+     - The job completed
+   * - 1
+     - INVALID_DESCRIPTOR
+     - A rule of the descriptor table failed
+   * - 2
+     - AXI_READ_ERROR
+     - A read burst of the job returned SLVERR or DECERR
+   * - 3
+     - AXI_WRITE_ERROR
+     - A write burst of the job returned SLVERR or DECERR
+   * - 4
+     - ABORTED
+     - Killed by CTRL.ABORT
+   * - 5
+     - FLUSHED
+     - Removed from the queue unstarted by FLUSH or SOFT_RESET
+   * - 6
+     - SOFT_RESET
+     - Killed by CTRL.SOFT_RESET
+
+A job's status is set by the first cause that kills it and never changes.
+Causes that meet in one cycle are ranked: read error, write error,
+SOFT_RESET, ABORT. A read error and a write error of one job in the same
+cycle report the read and its address.
+
+Errors, abort and soft reset
+----------------------------
+
+A killed job is drained: it starts no new work, everything already in flight
+finishes without effect, and it completes in order with its status. Other
+jobs in flight are not affected by an AXI error of one job. A burst whose
+address has been issued always sends all its data beats, with zero strobes
+if the data was dropped.
+
+CTRL.ABORT kills every started job whose record has not been posted by the
+end of the cycle of the write, including a job that has started but has no
+work in flight yet. Queued descriptors then start normally. CTRL.FLUSH
+completes every queued, unstarted descriptor with FLUSHED, in push order
+behind the started jobs.
+
+CTRL.SOFT_RESET kills every started job with status SOFT_RESET, flushes the
+queue as FLUSH does, and sets STATUS.SOFT_RESET_ACTIVE. While it is set,
+pushes are refused. When every record due has been posted and no bus
+transfer is outstanding, the block clears all job and datapath state in one
+cycle, clears SOFT_RESET_ACTIVE and sets IRQ_STATUS.SOFT_RESET_DONE. The
+registers, the counters and the completion queue keep their contents.
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requests in one cycle
+     - Outcome
+   * - DESC_PUSH and the start of a queued job
+     - Both take effect; the push is judged on ENTRIES before the cycle
+   * - CMPL_POP and a record being posted
+     - The pop removes the oldest record present before the cycle; with an
+       empty queue it fails with PSLVERR and the new record stays
+   * - Write 1 to an IRQ_STATUS bit and an event setting it
+     - The bit stays set
+   * - ABORT and a job posting its record
+     - The job posted in that cycle keeps its status
+   * - ABORT and an AXI error of one job
+     - The AXI error status is reported
+   * - PERF_CLEAR and a counter increment
+     - The counter reads zero afterwards
+   * - Two LLR blocks sharing a beat
+     - Written by separate bursts with disjoint strobes; the order is free
+   * - DESC window write while the queue holds 16 descriptors
+     - The write is ignored and the following push is refused

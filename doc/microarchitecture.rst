@@ -1,0 +1,219 @@
+Oyonnax-MIMO microarchitecture
+==============================
+
+The block computes a square-root MMSE filter for every task, that is every
+PRB and DMRS occasion of a job, and applies it to the data REs of the task.
+For each task it stacks the M x N channel matrix H on sigma times the N x N
+identity, decomposes the (M+N) x N matrix A by modified Gram-Schmidt, and
+reads the filter and the per-layer error out of the two halves of Q. The
+method follows the square-root MMSE detector of the thesis "Square-root MMSE
+detection" (chapter on the square-root algorithm), with the dynamic scaling
+of the hybrid QR decomposition paper (section on dynamic scaling), at wider
+word lengths than either document measured.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+   * - oyx_regs
+     - APB4 slave, registers, descriptor queue, completion queue, interrupt, counters
+   * - oyx_job
+     - Descriptor checks, job slots, task pairs, stream commands, bank ownership, completion order
+   * - oyx_dma
+     - Strided reads of H, noise and IQ, write bursts, 4 KB splitting, outstanding counters
+   * - oyx_aug
+     - Column norms, noise floor, column scaling, augmented rows
+   * - oyx_rsqrt
+     - Shared reciprocal and reciprocal square root
+   * - oyx_qrd
+     - Modified Gram-Schmidt on a pair of matrices with 8 complex lanes
+   * - oyx_filt
+     - MSE, SINR, gain and filter rows on the QR lanes
+   * - oyx_fbuf
+     - Two filter banks in one 16 x 512 array
+   * - oyx_eq
+     - 16 complex MACs applying the filter to every data RE
+   * - oyx_demap
+     - Max-log LLRs, SINR scaling and saturation
+   * - oyx_pack
+     - LLR and SINR write blocks, per-job statistics
+
+Task order and pairs
+--------------------
+
+Tasks run PRB-major and occasion-minor, in job order. The QR side takes two
+consecutive tasks of one job as a pair. With two occasions a pair is the two
+occasions of one PRB. With one occasion it is two adjacent PRBs. A job with
+an odd task count ends with a single-task pair, and pairs never cross jobs.
+The filters of a pair are written into one bank of the filter store. A bank
+moves from FREE to QR_WRITING, FULL, EQ_READING and back to FREE, and the
+equalizer never reads a bank that the QR side is writing.
+
+Arithmetic
+----------
+
+This section defines every value that reaches memory, bit for bit. The RTL
+and the reference model both follow it. Integers are exact unless a step
+names a rounding. The notation is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Notation
+     - Meaning
+   * - rnd(v, k)
+     - floor((v + 2^(k-1)) / 2^k) for k > 0, and v 2^(-k) for k <= 0
+   * - sat_w(v)
+     - v clamped to the signed w-bit range
+   * - bitlen(v)
+     - number of bits of the unsigned integer v (bitlen(1) = 1)
+   * - conj, Re, Im
+     - complex conjugate and parts; complex products are formed exactly
+       before any rounding, and rnd and sat apply to each part
+
+Sums over rows, columns or antennas are formed at full width, so their order
+does not change the result.
+
+Column scaling and noise floor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The inputs of a task are H[m][n] (16-bit signed parts) and the 32-bit noise
+variance s2.
+
+1. P_n = sum over m of Re(H[m][n])^2 + Im(H[m][n])^2, and Pmax = max over n of P_n.
+2. V = max(s2 2^20, Pmax). V is the noise variance used, in units of 2^-20.
+   The floor lies 2^-20 (60.2 dB) below the strongest column, which keeps a
+   layer 30 dB weaker than the strongest at 30 dB SINR clear of the floor.
+   The task counts as floored when s2 2^20 < Pmax.
+3. If V = 0 (all-zero H and zero noise) the task is singular.
+4. v is the integer for which V 2^(2v) lies in [2^46, 2^48), and
+   Fs = floor(V 2^(2v-24)), so Fs lies in [2^22, 2^24).
+5. ys = RSQRT(Fs). The inverse noise deviation is 1/sigma = ys 2^(v-36).
+6. Sg = Fs ys.
+7. C_n = P_n 2^20 + V, and b_n is the integer for which C_n 2^(2 b_n) lies in
+   [2^62, 2^64).
+8. The augmented matrix A has AW = 24 bit parts with 22 fraction bits:
+   A[m][n] = H[m][n] 2^(b_n) for the M rows of H, A[M+n][n] = rnd(Sg, 10 + v - b_n)
+   with zero imaginary part, and A[M+k][n] = 0 for k not equal to n.
+
+Each column of A then has a squared norm in [0.25, 1), and its scale 2^(b_n)
+cancels in Q.
+
+Modified Gram-Schmidt
+~~~~~~~~~~~~~~~~~~~~~
+
+For pivot i from 0 to N-1, with rows(i) = rows 0 to M+i:
+
+1. nrm = sum over rows(i) of |A[r][i]|^2, and p_j = sum over rows(i) of
+   conj(A[r][i]) A[r][j] for every j > i.
+2. If nrm < 2^8 the task is singular. The remaining steps still run but
+   nothing they produce is observable.
+3. s is the integer for which nrm 2^(2s) lies in [2^42, 2^44) (s is -1 to 17
+   for a task that is not singular), F = floor(nrm 2^(2s-20)), y = RSQRT(F)
+   and y2 = rnd(y y, 22).
+4. For every j > i: c_j = rnd(rnd(p_j, 22 - s) y2, 22).
+5. For every r in rows(i): a = A[r][i] 2^s when s >= 0, or rnd(A[r][i], 1)
+   when s = -1. Then A[r][j] = sat_24(A[r][j] - rnd(c_j a, 22)) for every
+   j > i, and A[r][i] = sat_24(rnd(a y, 22)).
+
+Rows below M+i of column i and of the columns after it are zero or are not
+changed by the pivot, so they are not read. After the last pivot A holds Q.
+Q1 is rows 0 to M-1 and Q2 is rows M to M+N-1, which is upper triangular.
+The diagonal of R is sqrt(nrm) 2^(-22) for each pivot, so it is real and
+positive for a task that is not singular.
+
+Per-layer values and filter rows
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+For each layer k from 0 to N-1:
+
+1. mse = rnd(sum over n of |Q[M+k][n]|^2, 20), in units of 2^-24.
+2. The layer is dead when the task is singular or mse >= 2^24. A dead layer
+   gets a zero filter row, exponent 0, weight 0 and report 0, so its LLRs
+   are zero. The other layers of the task are not affected.
+3. t1 is the integer for which max(mse, 1) 2^t1 lies in [2^23, 2^24), and
+   Y1 = RECIP(max(mse, 1) 2^t1). sinr8 = min(max(rnd(Y1, 14 - t1) - 256, 0), 2^24 - 1)
+   is the SINR 1/mse - 1 in units of 2^-8.
+4. t2 is the integer for which (2^24 - mse) 2^t2 lies in [2^23, 2^24), and
+   Y2 = RECIP((2^24 - mse) 2^t2). The unbiasing gain is g = Y2 2^(t2-22).
+5. report = min(rnd(sinr8, 4), 65535), the SINR in units of 1/16.
+6. weight = min(rnd(sinr8 CQ, 16), 2^18 - 1), with CQ = 131072, 26214, 6242
+   and 1542 for QM = 2, 4, 6 and 8. This is 4 SINR A^2 in units of 2^-8,
+   where A^2 is 1/2, 1/10, 1/42 and 1/170.
+7. Pg = Y2 ys, Lg = bitlen(Pg), gm = floor(Pg 2^(24-Lg)).
+8. S[m] = sum over n of Q[M+k][n] conj(Q[m][n]) for m from 0 to M-1.
+9. mx = max over m of the larger of |Re S[m]| and |Im S[m]|. If mx = 0 the
+   row mantissas and the exponent are 0. Otherwise sh = bitlen(mx) - 23 and
+   G[k][m] = sat_16(rnd(rnd(S[m], sh) gm, 32)).
+10. The row exponent is X = sat_8(sh + Lg + t2 + v - 82).
+
+The filter entry is then G[k][m] 2^(X-12) in units of the unit-energy
+constellation per unit of the IQ scale, and it includes the unbiasing gain
+and 1/sigma.
+
+Equalizer
+~~~~~~~~~
+
+For each data RE with samples y[m] (16-bit parts):
+
+1. acc = sum over m of G[k][m] y[m].
+2. x[k] = sat_16(rnd(acc, -X)), the unbiased symbol estimate with 12
+   fraction bits.
+
+Demapper
+~~~~~~~~
+
+Each dimension of a QAM symbol is a PAM signal with L = 2^(QM/2) levels
+l = -(L-1), ..., -1, 1, ..., L-1 in units of A. The in-phase dimension
+carries bits b(0), b(2), b(4), b(6) and the quadrature dimension carries
+b(1), b(3), b(5), b(7), as c0 to c3 in this order, with the level of TS
+38.211 section 5.1: l = (1-2c0) for QPSK, (1-2c0)(2-(1-2c1)) for 16-QAM,
+(1-2c0)(4-(1-2c1)(2-(1-2c2))) for 64-QAM and
+(1-2c0)(8-(1-2c1)(4-(1-2c2)(2-(1-2c3)))) for 256-QAM.
+
+1. z = rnd(x KQ, 15) for each part, with KQ = 2896, 6476, 13273 and 26703
+   for QM = 2, 4, 6 and 8 (1/A in units of 2^-11). z is in units of 2^-8 A.
+2. For each bit, d0 and d1 are the minimum of (z - 256 l)^2 over the levels
+   l whose bit is 0 and 1, and t = d1 - d0.
+3. The LLR is sat(rnd(weight t, 24)) clamped to -127 to 127. It is counted as
+   saturated when the value before the clamp lies outside that range.
+
+A positive LLR favours bit 0. One LLR unit is 1/4 of the natural-log
+likelihood ratio.
+
+Reciprocal square root and reciprocal
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+RSQRT(F) takes F in [2^22, 2^24), that is f = F 2^-24 in [0.25, 1), and
+returns about 2^22 / sqrt(f). The seed is TR[floor(F / 2^17)] with
+TR[i] = round(2^22 / sqrt((i + 0.5) / 128)) for i from 32 to 127. Two Newton
+steps follow, each:
+
+1. q = rnd(Y Y, 22)
+2. P = rnd(F q, 24)
+3. D = 3 2^22 - P
+4. Y = rnd(Y D, 23)
+
+RECIP(X) takes X in [2^23, 2^24), that is x = X 2^-24 in [0.5, 1), and
+returns about 2^22 / x. The seed is TC[floor(X / 2^17)] with
+TC[i] = round(2^22 / ((i + 0.5) / 128)) for i from 64 to 127. Two Newton
+steps follow, each:
+
+1. P = rnd(X Y, 24)
+2. D = 2^23 - P
+3. Y = rnd(Y D, 22)
+
+Both tables are generated by rtl/gen_rsqrt_table.py, which writes the RTL
+table and the model's header.
+
+Statistics
+~~~~~~~~~~
+
+SINGULAR_COUNT counts the tasks that are singular by either rule.
+FLOORED_COUNT counts the tasks whose noise variance was raised to the floor.
+SAT_COUNT counts saturated LLRs. Dead layers produce zero LLRs, which are not
+saturated.

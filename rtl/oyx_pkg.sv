@@ -1,0 +1,359 @@
+// Oyonnax-MIMO shared definitions
+
+package oyx_pkg;
+
+  // Shape limits
+  localparam int unsigned MaxM = 8;
+  localparam int unsigned MaxN = 8;
+  localparam int unsigned MaxRows = MaxM + MaxN;
+  localparam int unsigned DimW = 4;
+  localparam int unsigned NumPrb = 273;
+  localparam int unsigned PrbW = 9;
+  localparam int unsigned MaxSym = 14;
+  localparam int unsigned SymW = 4;
+  localparam int unsigned RePerPrb = 12;
+  localparam int unsigned ReW = 4;
+
+  // Job slots
+  localparam int unsigned NumSlots = 4;
+  localparam int unsigned SlotW = 2;
+  typedef logic [SlotW-1:0] slot_t;
+
+  // Queues
+  localparam int unsigned QueueDepth = 16;
+  localparam int unsigned QueueW = 4;
+  localparam int unsigned LevelW = 5;
+  localparam int unsigned DescWords = 16;
+  localparam int unsigned CmplWords = 8;
+
+  // Bus widths
+  localparam int unsigned ApbAddrW = 12;
+  localparam int unsigned ApbDataW = 32;
+  localparam int unsigned AxiAddrW = 32;
+  localparam int unsigned AxiDataW = 256;
+  localparam int unsigned AxiStrbW = AxiDataW / 8;
+  localparam int unsigned AxiIdW = 4;
+  localparam int unsigned AxiLenW = 8;
+  localparam int unsigned BeatBytesW = 5;
+  localparam int unsigned MaxReadsOutstanding = 8;
+  localparam int unsigned MaxWritesOutstanding = 8;
+
+  typedef logic [AxiAddrW-1:0] addr_t;
+  typedef logic [AxiDataW-1:0] beat_t;
+  typedef logic [AxiStrbW-1:0] strb_t;
+
+  // AXI constants
+  localparam logic [AxiIdW-1:0] ArIdHn = 4'd0;
+  localparam logic [AxiIdW-1:0] ArIdIq = 4'd1;
+  localparam logic [AxiIdW-1:0] AwIdLlr = 4'd0;
+  localparam logic [2:0] AxiSizeBeat = 3'd5;
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [3:0] AxiCacheDefault = 4'b0011;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlverr = 2'b10;
+  localparam logic [1:0] AxiRespDecerr = 2'b11;
+
+  // Buffer sizes in beats
+  localparam int unsigned HnStageBeats = 36;
+  localparam int unsigned IqBufBeats = 128;
+  localparam int unsigned WrBufBeats = 64;
+
+  // Register map
+  localparam logic [ApbAddrW-1:0] RegId = 12'h000;
+  localparam logic [ApbAddrW-1:0] RegVersion = 12'h004;
+  localparam logic [ApbAddrW-1:0] RegCtrl = 12'h008;
+  localparam logic [ApbAddrW-1:0] RegStatus = 12'h00C;
+  localparam logic [ApbAddrW-1:0] RegIrqStatus = 12'h010;
+  localparam logic [ApbAddrW-1:0] RegIrqEnable = 12'h014;
+  localparam logic [ApbAddrW-1:0] RegEntries = 12'h018;
+  localparam logic [ApbAddrW-1:0] RegPerfCycles = 12'h020;
+  localparam logic [ApbAddrW-1:0] RegPerfQrBusy = 12'h024;
+  localparam logic [ApbAddrW-1:0] RegPerfEqBusy = 12'h028;
+  localparam logic [ApbAddrW-1:0] RegDescBase = 12'h040;
+  localparam logic [ApbAddrW-1:0] RegDescPush = 12'h080;
+  localparam logic [ApbAddrW-1:0] RegCmplBase = 12'h0C0;
+  localparam logic [ApbAddrW-1:0] RegCmplPop = 12'h0E0;
+
+  localparam logic [31:0] IdValue = 32'h4F59_584D;
+  localparam logic [31:0] VersionValue = 32'h0001_0000;
+
+  // CTRL bits
+  localparam int unsigned CtrlEnableBit = 0;
+  localparam int unsigned CtrlAbortBit = 1;
+  localparam int unsigned CtrlFlushBit = 2;
+  localparam int unsigned CtrlSoftResetBit = 3;
+  localparam int unsigned CtrlPerfClearBit = 4;
+
+  // IRQ bits
+  localparam int unsigned IrqBits = 4;
+  localparam int unsigned IrqDoneBit = 0;
+  localparam int unsigned IrqErrorBit = 1;
+  localparam int unsigned IrqOverflowBit = 2;
+  localparam int unsigned IrqSoftResetDoneBit = 3;
+
+  // Completion status
+  typedef enum logic [3:0] {
+    STATUS_OK = 4'd0,
+    STATUS_INVALID_DESCRIPTOR = 4'd1,
+    STATUS_AXI_READ_ERROR = 4'd2,
+    STATUS_AXI_WRITE_ERROR = 4'd3,
+    STATUS_ABORTED = 4'd4,
+    STATUS_FLUSHED = 4'd5,
+    STATUS_SOFT_RESET = 4'd6
+  } status_e;
+
+  // Descriptor as pushed by the host
+  typedef logic [DescWords-1:0][31:0] desc_raw_t;
+
+  typedef struct packed {
+    desc_raw_t words;
+    logic flushed;
+  } desc_entry_t;
+
+  // Decoded descriptor, one per job slot
+  typedef struct packed {
+    logic [15:0] tag;
+    logic irq_en;
+    logic [DimW-1:0] m;
+    logic [DimW-1:0] n;
+    logic [DimW-1:0] qm;
+    logic [SymW-1:0] s;
+    logic two_occ;
+    logic [SymW-1:0] split;
+    logic [PrbW-1:0] prb_start;
+    logic [PrbW-1:0] prb_count;
+    addr_t h_base;
+    addr_t h_prb_stride;
+    addr_t h_occ_stride;
+    addr_t noise_base;
+    addr_t noise_prb_stride;
+    addr_t iq_base;
+    addr_t iq_sym_stride;
+    addr_t iq_prb_stride;
+    addr_t llr_base;
+    addr_t llr_sym_stride;
+    addr_t llr_prb_stride;
+    addr_t sinr_base;
+    addr_t sinr_prb_stride;
+  } job_ctx_t;
+
+  // Completion record
+  typedef struct packed {
+    logic [15:0] tag;
+    status_e status;
+    addr_t fail_addr;
+    logic [31:0] re_count;
+    logic [31:0] sat_count;
+    logic [15:0] singular_count;
+    logic [15:0] floored_count;
+    logic [31:0] cycles;
+  } cmpl_t;
+
+  // Per-job statistics reported by pack with the end-of-job marker
+  typedef struct packed {
+    slot_t slot;
+    logic [31:0] re_count;
+    logic [31:0] sat_count;
+    logic [15:0] singular_count;
+    logic [15:0] floored_count;
+  } eoj_t;
+
+  // Filter bank ownership
+  localparam int unsigned NumBanks = 2;
+  typedef enum logic [1:0] {
+    BANK_FREE = 2'd0,
+    BANK_QR_WRITING = 2'd1,
+    BANK_FULL = 2'd2,
+    BANK_EQ_READING = 2'd3
+  } bank_state_e;
+
+  // Task pair; task t is (prb, t) with two occasions, else (prb + t, 0)
+  typedef struct packed {
+    slot_t slot;
+    logic [PrbW-1:0] prb;
+    logic two_tasks;
+    logic eoj;
+    logic killed;
+  } pair_cmd_t;
+
+  typedef struct packed {
+    logic bank;
+    pair_cmd_t pair;
+  } eq_pair_t;
+
+  // Read commands to the DMA
+  localparam int unsigned CmdBeatsW = 4;
+  typedef struct packed {
+    slot_t slot;
+    addr_t addr;
+    logic [CmdBeatsW-1:0] beats;
+    logic is_noise;
+    logic killed;
+  } rd_cmd_t;
+
+  typedef struct packed {
+    slot_t slot;
+    logic is_noise;
+    logic last;
+    logic killed;
+    beat_t data;
+  } rd_beat_t;
+
+  // Complex samples
+  typedef struct packed {
+    logic signed [15:0] im;
+    logic signed [15:0] re;
+  } cplx16_t;
+
+  // QR datapath formats
+  localparam int unsigned AW = 24;
+  localparam int unsigned AFrac = 22;
+  localparam int unsigned RsqW = 24;
+  localparam int unsigned RsqFrac = 22;
+  localparam int unsigned ExpW = 8;
+  localparam int unsigned NoiseFloorShift = 20;
+
+  typedef struct packed {
+    logic signed [AW-1:0] im;
+    logic signed [AW-1:0] re;
+  } cplx_a_t;
+
+  // Filter, symbol and LLR formats
+  localparam int unsigned GW = 16;
+  localparam int unsigned XW = 16;
+  localparam int unsigned XFrac = 12;
+  localparam int unsigned WeightW = 18;
+  localparam int unsigned WeightFrac = 8;
+  localparam int unsigned ReportW = 16;
+  localparam int unsigned LlrW = 8;
+  localparam int unsigned MaxQm = 8;
+
+  // Reciprocal unit
+  localparam int unsigned RsqClients = 3;
+  localparam int unsigned RsqClientQrd = 0;
+  localparam int unsigned RsqClientFilt = 1;
+  localparam int unsigned RsqClientAug = 2;
+  localparam int unsigned RsqTagW = 6;
+
+  typedef enum logic {
+    RSQ_OP_RSQRT = 1'b0,
+    RSQ_OP_RECIP = 1'b1
+  } rsq_op_e;
+
+  typedef struct packed {
+    rsq_op_e op;
+    slot_t slot;
+    logic [RsqTagW-1:0] tag;
+    logic [RsqW-1:0] x;
+  } rsq_req_t;
+
+  typedef struct packed {
+    logic [1:0] client;
+    slot_t slot;
+    logic [RsqTagW-1:0] tag;
+    logic [RsqW-1:0] y;
+  } rsq_rsp_t;
+
+  // Task header carried from aug through qrd and filt
+  typedef struct packed {
+    slot_t slot;
+    logic [PrbW-1:0] prb;
+    logic occ;
+    logic task_idx;
+    logic pair_last;
+    logic eoj;
+    logic killed;
+    logic singular;
+    logic floored;
+    logic [RsqW-1:0] inv_sigma_mant;
+    logic signed [ExpW-1:0] inv_sigma_exp;
+  } qr_task_t;
+
+  // Augmented matrix rows from aug to qrd: M rows of H, then the sigma diagonal
+  typedef struct packed {
+    qr_task_t hdr;
+    logic is_diag;
+    logic [DimW-2:0] row_idx;
+    logic last;
+    cplx_a_t [MaxN-1:0] row;
+  } aug_row_t;
+
+  // Filter store
+  typedef struct packed {
+    logic signed [ExpW-1:0] exp;
+    logic [WeightW-1:0] weight;
+    logic [ReportW-1:0] report;
+  } layer_info_t;
+
+  typedef struct packed {
+    logic bank;
+    logic task_idx;
+    logic [DimW-2:0] layer;
+    cplx16_t [MaxM-1:0] row;
+    layer_info_t info;
+    logic singular;
+    logic floored;
+  } fbuf_wr_t;
+
+  typedef struct packed {
+    logic bank;
+    logic task_idx;
+    logic [1:0] lpair;
+  } fbuf_rd_addr_t;
+
+  // Items from eq through demap to pack
+  typedef enum logic {
+    ITEM_SYMBOL = 1'b0,
+    ITEM_SINR = 1'b1
+  } item_kind_e;
+
+  typedef struct packed {
+    item_kind_e kind;
+    slot_t slot;
+    logic eoj;
+    logic blk_last;
+    logic re_last;
+    logic [PrbW-1:0] prb;
+    logic [SymW-1:0] sym;
+    logic occ;
+    logic [ReW-1:0] re;
+    logic [1:0] lpair;
+    logic two_layers;
+    cplx16_t [1:0] x;
+    logic [1:0][WeightW-1:0] weight;
+    logic [1:0][ReportW-1:0] report;
+    logic singular;
+    logic floored;
+  } eq_item_t;
+
+  typedef struct packed {
+    item_kind_e kind;
+    slot_t slot;
+    logic eoj;
+    logic blk_last;
+    logic re_last;
+    logic [PrbW-1:0] prb;
+    logic [SymW-1:0] sym;
+    logic occ;
+    logic [ReW-1:0] re;
+    logic [1:0] lpair;
+    logic two_layers;
+    logic [1:0][MaxQm-1:0][LlrW-1:0] llr;
+    logic [4:0] sat_count;
+    logic [1:0][ReportW-1:0] report;
+    logic singular;
+    logic floored;
+  } llr_item_t;
+
+  // Write beats from pack to the DMA; one block is one burst before 4 KB splitting
+  typedef struct packed {
+    slot_t slot;
+    addr_t addr;
+    logic first;
+    logic last;
+    logic killed;
+    strb_t strb;
+    beat_t data;
+  } wr_beat_t;
+
+endpackage
