@@ -1,0 +1,51 @@
+# Oyonnax-MIMO build, lint and test
+
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+.DEFAULT_GOAL := ci
+
+TOP := oyx_top
+SIM_F := rtl/oyx_sim.f
+LINT_WAIVERS := rtl/oyx_lint.vlt
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
+
+# Unit testbenches, each in dv/unit/<name> with its own Makefile and a test target
+UNIT_TBS := dma qrd
+
+# Top-level tests, one per line of dv/tb/tests.txt, run through dv/tb/Makefile
+TOP_TESTS := dv/tb/tests.txt
+
+export UNIT_TBS TOP_TESTS
+
+.PHONY: ci lint elab format test coverage formal mutants synth pnr model accuracy
+
+ci: lint elab test
+
+lint:
+	@echo "lint: verilator -Wall on $(SIM_F), top $(TOP)"
+	verilator --lint-only -Wall $(LINT_WAIVERS) -f $(SIM_F) --top-module $(TOP)
+	@echo "lint: slang on $(SIM_F), top $(TOP)"
+	slang -q -Werror -f $(SIM_F) --top $(TOP)
+	@echo "lint: slang on $(SIM_F) with SYNTHESIS defined, top $(TOP)"
+	slang -q -Werror -DSYNTHESIS -f $(SIM_F) --top $(TOP)
+	@echo "lint: PASS"
+
+elab:
+	scripts/elab
+
+# --inplace is needed for a file list, and --verify keeps every file unchanged
+format:
+	@echo "format: verible-verilog-format --verify on $(words $(FORMAT_FILES)) files"
+	verible-verilog-format --verify --inplace $(FORMAT_FILES)
+	@echo "format: PASS"
+
+test:
+	scripts/run_tests
+
+# Apply every row of dv/mutants/table.md to a copy and run its test
+mutants:
+	scripts/mutants.py run
+
+coverage formal synth pnr model accuracy:
+	@echo "$@: FAIL, this target is not implemented yet" >&2
+	@exit 1

@@ -1,0 +1,158 @@
+Design review
+=============
+
+The plan of the block was reviewed against the requirements by reviewers who
+had no part in it, and a second review followed once the first fixes were in
+the specification. The table lists every fault they showed, with the case
+that fails, its severity, the fix or the reason for none, and the test or run
+that covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR1
+     - In a pair with a single task (4x2, one occasion, 5 PRBs) or a 2x2
+       pair, pass 1 of pivot 2 reads row 0 one cycle before pass 2 of pivot 1
+       has written it back. Column 2 is never projected and the filter is
+       wrong. The slot job does not show it.
+     - High
+     - qrd checks that a row has been written back before a pass or filt
+       reads it, and inserts bubbles until it has.
+     - Not written yet
+   * - DR2
+     - A one-PRB 8x8 job with S = 1 has all its reads back by cycle 220 and
+       its first LLR write near cycle 960. In between, every read has
+       returned and every write has been answered, so the job completes with
+       nothing written.
+     - High
+     - An end-of-job marker travels with the last pair through eq, demap and
+       pack. The job completes only after the marker has left pack and no
+       write of the job is outstanding.
+     - Not written yet
+   * - DR3
+     - The square 3x3 case is refused as an invalid descriptor, because M was
+       limited to 1, 2, 4 and 8 and a 12-byte RE would straddle beats.
+     - High
+     - Every M from 1 to 8 is accepted. The IQ pitch of an RE is M rounded up
+       to a power of two.
+     - Not written yet
+   * - DR4
+     - Filter formation as first drawn needs element n of eight different
+       rows in one cycle. At one row read per cycle that is about 600 cycles
+       per pair and about 290,000 cycles per slot. Lane accumulation also
+       gives column norms of Q2 instead of the row norms that the MSE needs.
+     - High
+     - filt holds row k of Q2 in the lanes, streams the Q1 rows and sums
+       across lanes in its own adder tree (72 reads per matrix), which also
+       gives the MSE of layer k. The budget is 170 cycles per pair for filt
+       and 640 cycles per pair in all.
+     - Not written yet
+   * - DR5
+     - The SINR report has two possible writers (filt and pack) and no route
+       to either, so it is written twice or never. A one-beat report can land
+       inside a half-built LLR block.
+     - Medium
+     - pack is the only source of writes. eq forwards the SINR values of each
+       pair from the bank through demap to pack, and a bank is released only
+       after its per-layer values have been read.
+     - Not written yet
+   * - DR6
+     - Job J1 gets SLVERR on an H read while J2 is in flight behind it. J1's
+       bus transfers end within 200 cycles and its slot is reused by J3, but
+       J1 items still in qrd, rsqrt, fbuf, the IQ buffer, eq and pack are
+       then processed as J3's. An abort that drops a half-sent write burst
+       never sends WLAST and hangs the bus.
+     - High
+     - A killed job is drained and never cut. Items in flight finish marked
+       killed, and the DMA supplies items without data for requests it no
+       longer issues. A burst whose AW has been issued sends all its W beats,
+       with zero strobes if the data was dropped. rsqrt results carry client
+       and slot, and a slot is reused only after its marker has left pack.
+     - Not written yet
+   * - DR7
+     - With 5 records unpopped, 4 jobs started and 12 descriptors queued,
+       SOFT_RESET makes 16 records due with 11 entries free. Records are lost,
+       or the block waits on the host in the middle of a soft reset.
+     - High
+     - Each accepted descriptor owns a completion entry from its push. A push
+       is refused with PSLVERR and a sticky overflow bit when queued, started
+       and unpopped entries together reach 16, and APB never waits.
+     - Not written yet
+   * - DR8
+     - With two equal columns and zero or small noise, pivot 2 underflows and
+       only layer 2 is zeroed. Layer 1 keeps the inverse of its column with a
+       huge SINR, and its LLRs saturate on mixed symbols, where floating point gives an MSE
+       near 0.5 for both layers.
+     - High
+     - The noise used is floored relative to the largest column norm of H,
+       which keeps every pivot in range. A task that is still singular
+       (all-zero H with zero noise) zeroes every layer.
+     - Not written yet
+   * - DR9
+     - ABORT and a write error on the same job, ABORT in the cycle a job
+       completes, a read and a write error in one cycle, and SOFT_RESET
+       handled as an abort each allow two statuses, so the model cannot
+       predict the record.
+     - Medium
+     - The first cause is latched. Causes in one cycle rank read error, write
+       error, SOFT_RESET and ABORT. A job complete before the ABORT cycle
+       stays OK, and SOFT_RESET has a status of its own.
+     - Not written yet
+   * - DR10
+     - Each fbuf bank is over 4,096 bits and eq reads 512 bits per cycle, but
+       a one-port fakeram is at most 256 bits wide. One macro per bank gives
+       8 cycles per RE.
+     - Medium
+     - Both banks are placed in one 16 x 512 array with one read and one
+       write port, built from eight fakeregfile_64x64. Row exponents and
+       per-layer values are kept in flops.
+     - Not written yet
+   * - DR11
+     - One exponent per filter is known only after the last row is formed,
+       but rows are written to fbuf as they finish. Every entry would have to
+       be held at full width (about 9 Kbit per pair) or written twice.
+     - Medium
+     - Each filter row has its own exponent, fixed before the row is
+       rounded, and eq applies it after accumulation.
+     - Not written yet
+   * - R2-1
+     - ABORT reaches a job that has started but has no task in flight yet.
+       Nothing of the job is left to carry the kill through the datapath, so
+       the job never completes.
+     - High
+     - ABORT also covers a started job with no work in flight. A killed job
+       with nothing in flight gets a dataless killed pair that carries the
+       end-of-job marker.
+     - Not written yet
+   * - R2-2
+     - With 16-bit A and Q words, the residual of a nearly dependent column
+       (two almost equal columns at small noise) falls below the word
+       resolution and the column is lost.
+     - High
+     - A and Q words are 24 bits with 22 fraction bits, and the noise floor
+       is 2^-20 of the strongest column.
+     - Not written yet
+   * - R2-3
+     - A descriptor pushed while a SOFT_RESET drains is accepted, then erased
+       by the clear, so its record never appears.
+     - High
+     - Pushes are refused with PSLVERR while STATUS.SOFT_RESET_ACTIVE is set.
+     - Not written yet
+   * - R2-4
+     - A noise floor 45 dB below the strongest column lifts the noise seen by
+       a weak layer, so its reported SINR is wrong.
+     - Medium
+     - The floor lies 60.2 dB below the strongest column.
+     - Not written yet
+   * - R2-5
+     - An all-zero column gives an unbiasing gain of 1/0 and a negative SINR.
+     - High
+     - A layer is dead when its rounded MSE is 1 or more, and gets a zero
+       filter row, weight and report.
+     - Not written yet

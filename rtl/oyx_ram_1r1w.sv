@@ -1,0 +1,145 @@
+// Two-port RAM, one read and one write port
+
+`include "oyx_assert.svh"
+
+module oyx_ram_1r1w #(
+    parameter int unsigned Depth  = 64,
+    parameter int unsigned Width  = 64,
+    parameter int unsigned Slices = 1
+) (
+    input  logic                     clk_i,
+    input  logic [       Slices-1:0] we_i,
+    input  logic [$clog2(Depth)-1:0] waddr_i,
+    input  logic [        Width-1:0] wdata_i,
+    input  logic                     re_i,
+    input  logic [$clog2(Depth)-1:0] raddr_i,
+    output logic [        Width-1:0] rdata_o
+);
+
+  localparam int unsigned AddrW = $clog2(Depth);
+  localparam int unsigned SliceW = Width / Slices;
+  localparam int unsigned FlopMaxBits = 4096;
+  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
+
+  if (Width % Slices != 0) begin : gen_bad_slices
+    $fatal(1, "Width must be a multiple of Slices");
+  end
+
+  if (!UseMacro) begin : gen_flops
+
+    logic [Slices-1:0][SliceW-1:0] mem_q   [Depth];
+    logic [ Width-1:0]             rdata_q;
+
+    always_ff @(posedge clk_i) begin
+      for (int s = 0; s < Slices; s++) begin
+        if (we_i[s]) begin
+          mem_q[waddr_i][s] <= wdata_i[s*SliceW+:SliceW];
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (re_i) begin
+        rdata_q <= mem_q[raddr_i];
+      end
+    end
+
+    assign rdata_o = rdata_q;
+
+  end else begin : gen_macros
+
+    // Pick the register file shape
+    localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : 128;
+    localparam int unsigned MacroWidth = 64;
+    localparam int unsigned MacroAddrW = $clog2(MacroDepth);
+    localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
+    localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
+    localparam int unsigned PadWidth = Cols * MacroWidth;
+    localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
+
+    logic [     Width-1:0]               bit_we;
+    logic [  PadWidth-1:0]               wdata_pad;
+    logic [  PadWidth-1:0]               wmask_pad;
+    logic [      Rows-1:0][PadWidth-1:0] rdata_rows;
+    logic [MacroAddrW-1:0]               macro_waddr;
+    logic [MacroAddrW-1:0]               macro_raddr;
+    logic [      RowW-1:0]               wr_row;
+    logic [      RowW-1:0]               rd_row;
+
+    // Expand slice enables to bit masks
+    for (genvar s = 0; s < Slices; s++) begin : gen_bit_we
+      assign bit_we[s*SliceW+:SliceW] = {SliceW{we_i[s]}};
+    end
+
+    assign wdata_pad   = PadWidth'(wdata_i);
+    assign wmask_pad   = PadWidth'(bit_we);
+    assign macro_waddr = MacroAddrW'(waddr_i);
+    assign macro_raddr = MacroAddrW'(raddr_i);
+
+    // Split the addresses into row and macro address. Read data is defined only in
+    // the cycle after a read, because the macros drive unknown data otherwise.
+    if (Rows > 1) begin : gen_row
+      logic [RowW-1:0] rd_row_q;
+
+      assign wr_row = waddr_i[AddrW-1:MacroAddrW];
+      assign rd_row = raddr_i[AddrW-1:MacroAddrW];
+
+      always_ff @(posedge clk_i) begin
+        if (re_i) begin
+          rd_row_q <= rd_row;
+        end
+      end
+
+      assign rdata_o = rdata_rows[rd_row_q][Width-1:0];
+    end else begin : gen_one_row
+      assign wr_row  = '0;
+      assign rd_row  = '0;
+      assign rdata_o = rdata_rows[0][Width-1:0];
+    end
+
+    for (genvar r = 0; r < Rows; r++) begin : gen_rows
+      logic wen;
+      logic ren;
+
+      assign wen = (|we_i) && (wr_row == RowW'(r));
+      assign ren = re_i && (rd_row == RowW'(r));
+
+      for (genvar c = 0; c < Cols; c++) begin : gen_cols
+        logic [MacroWidth-1:0] rd;
+
+        assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
+
+        if (MacroDepth == 64) begin : gen_64x64
+          fakeregfile_64x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wen),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in (wmask_pad[c*MacroWidth+:MacroWidth]),
+              .rclk     (clk_i),
+              .ren_in   (ren),
+              .raddr_in (macro_raddr),
+              .rdata_out(rd)
+          );
+        end else begin : gen_128x64
+          fakeregfile_128x64 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wen),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in (wmask_pad[c*MacroWidth+:MacroWidth]),
+              .rclk     (clk_i),
+              .ren_in   (ren),
+              .raddr_in (macro_raddr),
+              .rdata_out(rd)
+          );
+        end
+      end
+    end
+
+  end
+
+  `OYX_ASSERT_AT(WriteAddrInRange, clk_i, 1'b1, (|we_i) |-> (32'(waddr_i) < Depth))
+  `OYX_ASSERT_AT(ReadAddrInRange, clk_i, 1'b1, re_i |-> (32'(raddr_i) < Depth))
+
+endmodule

@@ -1,0 +1,10 @@
+// Simulation build, run from the repository root
+-f rtl/oyx.f
+
+// Macro models
+rtl/macros/fakeram7_64x256.sv
+rtl/macros/fakeram7_128x64.sv
+rtl/macros/fakeram7_256x32.sv
+rtl/macros/fakeram7_256x256.sv
+rtl/macros/fakeregfile_64x64.sv
+rtl/macros/fakeregfile_128x64.sv
