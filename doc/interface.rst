@@ -407,7 +407,8 @@ of the previous descriptor written to that window, so write all 16.
      - multiple of 32
 
 Bits not listed are reserved and ignored. A descriptor that breaks any rule
-in the table is invalid. An invalid descriptor touches no memory and
+in the table is invalid. Every alignment rule is checked, including
+H_OCC_STRIDE with one occasion. An invalid descriptor touches no memory and
 completes, in order, with status INVALID_DESCRIPTOR. Its record carries the
 tag and zero in every other field. Address arithmetic wraps modulo 2^32.
 
@@ -461,7 +462,7 @@ slot-wide buffer.
      - RE c, layer k, bit b at c N QM + k QM + b
    * - SINR report, PRB p, occasion o
      - SINR_BASE + p SINR_PRB_STRIDE + o 16
-     - layer k at 2k, unsigned 16 bits
+     - layer k at 2k, unsigned 16 bits, little endian
 
 The IQ pitch P is M rounded up to 1, 2, 4 or 8, and pad samples are read but
 ignored. Each LLR is one signed byte. Within an LLR block, the byte order is

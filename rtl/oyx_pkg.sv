@@ -221,7 +221,7 @@ package oyx_pkg;
   // Filter, symbol and LLR formats
   localparam int unsigned GW = 16;
   localparam int unsigned XW = 16;
-  localparam int unsigned XFrac = 12;
+  localparam int unsigned XFrac = 8;
   localparam int unsigned WeightW = 18;
   localparam int unsigned WeightFrac = 8;
   localparam int unsigned ReportW = 16;

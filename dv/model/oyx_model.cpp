@@ -1,0 +1,616 @@
+// Oyonnax-MIMO bit-exact model
+
+#include "oyx_model.h"
+
+#include <algorithm>
+#include <cstdlib>
+
+#include "oyx_rsqrt_table.h"
+
+namespace oyx {
+
+namespace {
+
+using i128 = __int128;
+using u128 = unsigned __int128;
+
+RangeProbe* g_probe = nullptr;
+
+void note(const char* name, i128 value) {
+  if (g_probe != nullptr) {
+    g_probe->note(name, static_cast<int64_t>(value));
+  }
+}
+
+void note(const char* name, const Cplx& value) {
+  if (g_probe != nullptr) {
+    g_probe->note(name, value.re);
+    g_probe->note(name, value.im);
+  }
+}
+
+// Round half up by 2^k, or scale up by 2^-k when k <= 0
+i128 rnd(i128 v, int k) {
+  if (k > 0) {
+    return (v + (static_cast<i128>(1) << (k - 1))) >> k;
+  }
+  if (k < 0) {
+    if (-k > 100) {
+      std::abort();
+    }
+    return v * (static_cast<i128>(1) << (-k));
+  }
+  return v;
+}
+
+// Round, with an early saturation for large left shifts of the equalizer sum
+i128 rnd_sat(i128 v, int k, int width) {
+  const i128 top = (static_cast<i128>(1) << (width - 1)) - 1;
+  if (k < -(width + 2) && v != 0) {
+    return v > 0 ? top : -top - 1;
+  }
+  return rnd(v, k);
+}
+
+i128 sat(i128 v, int width) {
+  const i128 top = (static_cast<i128>(1) << (width - 1)) - 1;
+  const i128 bottom = -top - 1;
+  return std::min(std::max(v, bottom), top);
+}
+
+Cplx rnd_cplx(i128 re, i128 im, int k) {
+  return Cplx{static_cast<int64_t>(rnd(re, k)), static_cast<int64_t>(rnd(im, k))};
+}
+
+int bitlen(u128 v) {
+  int length = 0;
+  while (v != 0) {
+    ++length;
+    v >>= 1;
+  }
+  return length;
+}
+
+// Shift e for which v 2^(2e) lies in [2^low, 2^(low+2)), v > 0
+int even_shift(u128 v, int low) {
+  int d = low - bitlen(v) + 1;
+  if ((d & 1) != 0) {
+    ++d;
+  }
+  return d / 2;
+}
+
+// Shift t for which v 2^t lies in [2^23, 2^24), v > 0
+int norm_shift(u128 v) { return 24 - bitlen(v); }
+
+// Floor of v 2^k for v >= 0
+u128 scale_floor(u128 v, int k) { return k >= 0 ? (v << k) : (v >> (-k)); }
+
+// Squared magnitude at full width
+i128 abs2(const Cplx& a) {
+  return static_cast<i128>(a.re) * a.re + static_cast<i128>(a.im) * a.im;
+}
+
+}  // namespace
+
+void set_range_probe(RangeProbe* probe) { g_probe = probe; }
+
+uint32_t rsqrt_seed(uint32_t index) { return index < 128 ? TR[index] : 0; }
+
+uint32_t recip_seed(uint32_t index) { return index < 128 ? TC[index] : 0; }
+
+uint32_t rsqrt(uint32_t f) {
+  if (f < (1u << 22) || f >= (1u << 24)) {
+    std::abort();
+  }
+  i128 y = rsqrt_seed(f >> 17);
+  for (int step = 0; step < 2; ++step) {
+    const i128 q = rnd(y * y, 22);
+    const i128 p = rnd(static_cast<i128>(f) * q, 24);
+    const i128 d = (static_cast<i128>(3) << 22) - p;
+    y = rnd(y * d, 23);
+  }
+  return static_cast<uint32_t>(y);
+}
+
+uint32_t recip(uint32_t x) {
+  if (x < (1u << 23) || x >= (1u << 24)) {
+    std::abort();
+  }
+  i128 y = recip_seed(x >> 17);
+  for (int step = 0; step < 2; ++step) {
+    const i128 p = rnd(static_cast<i128>(x) * y, 24);
+    const i128 d = (static_cast<i128>(1) << 23) - p;
+    y = rnd(y * d, 22);
+  }
+  return static_cast<uint32_t>(y);
+}
+
+AugOut aug_task(int m, int n, const Mat& h, uint32_t s2) {
+  AugOut out{};
+  out.a.assign(m + n, std::vector<Cplx>(n, Cplx{0, 0}));
+  out.shift.assign(n, 0);
+
+  // Column powers
+  std::vector<u128> power(n, 0);
+  u128 power_max = 0;
+  for (int col = 0; col < n; ++col) {
+    for (int row = 0; row < m; ++row) {
+      power[col] += static_cast<u128>(abs2(h[row][col]));
+    }
+    power_max = std::max(power_max, power[col]);
+    note("P_n", power[col]);
+  }
+
+  // Noise floor
+  const u128 noise = static_cast<u128>(s2) << 20;
+  const u128 big_v = std::max(noise, power_max);
+  out.floored = noise < power_max;
+  out.noise_used = static_cast<uint64_t>(big_v);
+  if (big_v == 0) {
+    out.singular = true;
+    return out;
+  }
+
+  // Noise deviation
+  out.v = even_shift(big_v, 46);
+  out.fs = static_cast<uint32_t>(scale_floor(big_v, 2 * out.v - 24));
+  out.ys = rsqrt(out.fs);
+  const i128 sg = static_cast<i128>(out.fs) * out.ys;
+  note("v", out.v);
+  note("ys", out.ys);
+  note("Sg", sg);
+
+  // Scaled columns
+  for (int col = 0; col < n; ++col) {
+    const u128 c = (power[col] << 20) + big_v;
+    const int b = even_shift(c, 62);
+    out.shift[col] = b;
+    note("b_n", b);
+    for (int row = 0; row < m; ++row) {
+      out.a[row][col].re = h[row][col].re * (static_cast<int64_t>(1) << b);
+      out.a[row][col].im = h[row][col].im * (static_cast<int64_t>(1) << b);
+      note("A", out.a[row][col]);
+    }
+    out.a[m + col][col].re = static_cast<int64_t>(rnd(sg, 32 + out.v - b));
+    note("A", out.a[m + col][col]);
+  }
+  return out;
+}
+
+QrOut mgs(int m, int n, const Mat& a) {
+  QrOut out{};
+  out.q = a;
+  out.nrm.assign(n, 0);
+  out.pivot_shift.assign(n, 0);
+  Mat& q = out.q;
+
+  for (int i = 0; i < n; ++i) {
+    const int rows = m + i + 1;
+
+    // Norm and projections
+    i128 nrm = 0;
+    for (int r = 0; r < rows; ++r) {
+      nrm += abs2(q[r][i]);
+    }
+    std::vector<i128> p_re(n, 0);
+    std::vector<i128> p_im(n, 0);
+    for (int j = i + 1; j < n; ++j) {
+      for (int r = 0; r < rows; ++r) {
+        const Cplx& x = q[r][i];
+        const Cplx& z = q[r][j];
+        p_re[j] += static_cast<i128>(x.re) * z.re + static_cast<i128>(x.im) * z.im;
+        p_im[j] += static_cast<i128>(x.re) * z.im - static_cast<i128>(x.im) * z.re;
+      }
+      note("p_j", p_re[j]);
+      note("p_j", p_im[j]);
+    }
+    out.nrm[i] = static_cast<uint64_t>(nrm);
+    note("nrm", nrm);
+
+    // Singular pivot leaves nothing observable, so stop here
+    if (nrm < (1 << 8)) {
+      out.singular = true;
+      return out;
+    }
+
+    // Scaled reciprocal square root
+    const int s = even_shift(static_cast<u128>(nrm), 42);
+    out.pivot_shift[i] = s;
+    note("s", s);
+    const uint32_t f = static_cast<uint32_t>(scale_floor(static_cast<u128>(nrm), 2 * s - 20));
+    const i128 y = rsqrt(f);
+    const i128 y2 = rnd(y * y, 22);
+    note("y", y);
+    note("y2", y2);
+
+    // Coefficients
+    std::vector<Cplx> c(n, Cplx{0, 0});
+    for (int j = i + 1; j < n; ++j) {
+      c[j] = rnd_cplx(rnd(p_re[j], 22 - s) * y2, rnd(p_im[j], 22 - s) * y2, 22);
+      note("c_j", c[j]);
+    }
+
+    // Update rows
+    for (int r = 0; r < rows; ++r) {
+      i128 a_re = q[r][i].re;
+      i128 a_im = q[r][i].im;
+      if (s >= 0) {
+        a_re *= static_cast<i128>(1) << s;
+        a_im *= static_cast<i128>(1) << s;
+      } else {
+        a_re = rnd(a_re, -s);
+        a_im = rnd(a_im, -s);
+      }
+      for (int j = i + 1; j < n; ++j) {
+        const i128 prod_re = c[j].re * a_re - c[j].im * a_im;
+        const i128 prod_im = c[j].re * a_im + c[j].im * a_re;
+        q[r][j].re = static_cast<int64_t>(sat(q[r][j].re - rnd(prod_re, 22), 24));
+        q[r][j].im = static_cast<int64_t>(sat(q[r][j].im - rnd(prod_im, 22), 24));
+      }
+      q[r][i].re = static_cast<int64_t>(sat(rnd(a_re * y, 22), 24));
+      q[r][i].im = static_cast<int64_t>(sat(rnd(a_im * y, 22), 24));
+    }
+  }
+
+  for (const auto& row : q) {
+    for (const auto& value : row) {
+      note("Q", value);
+    }
+  }
+  return out;
+}
+
+std::vector<LayerOut> filt(int m, int n, int qm, const QrOut& qr, const AugOut& aug) {
+  std::vector<LayerOut> layers(n);
+  const bool singular = aug.singular || qr.singular;
+  const Mat& q = qr.q;
+
+  for (int k = 0; k < n; ++k) {
+    LayerOut& layer = layers[k];
+    layer.g.assign(m, Cplx{0, 0});
+    if (singular) {
+      layer.dead = true;
+      continue;
+    }
+
+    // Layer error
+    i128 sum = 0;
+    for (int col = 0; col < n; ++col) {
+      sum += abs2(q[m + k][col]);
+    }
+    const i128 mse = rnd(sum, 20);
+    note("mse", mse);
+    if (mse >= (1 << 24)) {
+      layer.dead = true;
+      continue;
+    }
+    layer.mse = static_cast<uint32_t>(mse);
+
+    // SINR
+    const i128 mse1 = std::max<i128>(mse, 1);
+    const int t1 = norm_shift(static_cast<u128>(mse1));
+    const i128 y1 = recip(static_cast<uint32_t>(mse1 << t1));
+    const i128 sinr8 = std::min<i128>(std::max<i128>(rnd(y1, 14 - t1) - 256, 0), (1 << 24) - 1);
+    layer.sinr8 = static_cast<uint32_t>(sinr8);
+    note("sinr8", sinr8);
+
+    // Unbiasing gain
+    const i128 rest = (static_cast<i128>(1) << 24) - mse;
+    const int t2 = norm_shift(static_cast<u128>(rest));
+    const i128 rest_norm = t2 >= 0 ? (rest << t2) : (rest >> 1);
+    const i128 y2 = recip(static_cast<uint32_t>(rest_norm));
+    note("t2", t2);
+
+    // Report and weight
+    layer.report = static_cast<uint32_t>(std::min<i128>(rnd(sinr8, 4), 65535));
+    static const int kCq[5] = {131072, 26214, 6242, 1542, 0};
+    const int cq = kCq[std::min(std::max(qm / 2 - 1, 0), 4)];
+    layer.weight =
+        static_cast<uint32_t>(std::min<i128>(rnd(sinr8 * cq, 16), (1 << 18) - 1));
+    note("weight", layer.weight);
+
+    // Gain mantissa
+    const i128 pg = y2 * aug.ys;
+    const int lg = bitlen(static_cast<u128>(pg));
+    const i128 gm = static_cast<i128>(scale_floor(static_cast<u128>(pg), 24 - lg));
+    note("gm", gm);
+
+    // Filter row
+    std::vector<i128> s_re(m, 0);
+    std::vector<i128> s_im(m, 0);
+    i128 mx = 0;
+    for (int row = 0; row < m; ++row) {
+      for (int col = 0; col < n; ++col) {
+        const Cplx& x = q[m + k][col];
+        const Cplx& z = q[row][col];
+        s_re[row] += static_cast<i128>(x.re) * z.re + static_cast<i128>(x.im) * z.im;
+        s_im[row] += static_cast<i128>(x.im) * z.re - static_cast<i128>(x.re) * z.im;
+      }
+      note("S", s_re[row]);
+      note("S", s_im[row]);
+      mx = std::max(mx, s_re[row] < 0 ? -s_re[row] : s_re[row]);
+      mx = std::max(mx, s_im[row] < 0 ? -s_im[row] : s_im[row]);
+    }
+    if (mx == 0) {
+      layer.x = 0;
+      continue;
+    }
+    const int sh = bitlen(static_cast<u128>(mx)) - 23;
+    for (int row = 0; row < m; ++row) {
+      layer.g[row].re = static_cast<int64_t>(sat(rnd(rnd(s_re[row], sh) * gm, 32), 16));
+      layer.g[row].im = static_cast<int64_t>(sat(rnd(rnd(s_im[row], sh) * gm, 32), 16));
+      note("G", layer.g[row]);
+    }
+    const i128 exponent = sh + lg + t2 + aug.v - 86;
+    note("X_raw", exponent);
+    layer.x = static_cast<int>(sat(exponent, 8));
+    note("X", layer.x);
+  }
+  return layers;
+}
+
+Cplx equalize(int m, const LayerOut& layer, const std::vector<Cplx>& y) {
+  i128 acc_re = 0;
+  i128 acc_im = 0;
+  for (int row = 0; row < m; ++row) {
+    const Cplx& g = layer.g[row];
+    acc_re += static_cast<i128>(g.re) * y[row].re - static_cast<i128>(g.im) * y[row].im;
+    acc_im += static_cast<i128>(g.re) * y[row].im + static_cast<i128>(g.im) * y[row].re;
+  }
+  note("acc", acc_re);
+  note("acc", acc_im);
+  Cplx x{static_cast<int64_t>(sat(rnd_sat(acc_re, -layer.x, 40), 16)),
+         static_cast<int64_t>(sat(rnd_sat(acc_im, -layer.x, 40), 16))};
+  note("x", x);
+  return x;
+}
+
+namespace {
+
+// Scale to units of 2^-8 A
+int64_t demap_scale(int qm) {
+  switch (qm) {
+    case 2:
+      return 2896;
+    case 4:
+      return 6476;
+    case 6:
+      return 13273;
+    default:
+      return 26703;
+  }
+}
+
+// PAM level of the bit group c0, c1, ... of one dimension
+int pam_level(int bits_per_dim, unsigned c) {
+  int value = 1;
+  for (int j = bits_per_dim - 1; j >= 1; --j) {
+    const int sign = ((c >> j) & 1u) != 0 ? -1 : 1;
+    value = (1 << (bits_per_dim - j)) - sign * value;
+  }
+  const int sign0 = (c & 1u) != 0 ? -1 : 1;
+  return sign0 * value;
+}
+
+}  // namespace
+
+void demap(int qm, Cplx x, uint32_t weight, int8_t* llr_out, int* sat_count) {
+  const int per_dim = qm / 2;
+  const int64_t kq = demap_scale(qm);
+  const i128 z[2] = {rnd(static_cast<i128>(x.re) * kq, 11), rnd(static_cast<i128>(x.im) * kq, 11)};
+  note("z", z[0]);
+  note("z", z[1]);
+
+  for (int b = 0; b < qm; ++b) {
+    const int dim = b & 1;
+    const int j = b >> 1;
+
+    // Nearest level per bit value
+    i128 d[2] = {-1, -1};
+    for (unsigned c = 0; c < (1u << per_dim); ++c) {
+      const i128 diff = z[dim] - 256 * static_cast<i128>(pam_level(per_dim, c));
+      const i128 dist = diff * diff;
+      const unsigned bit = (c >> j) & 1u;
+      if (d[bit] < 0 || dist < d[bit]) {
+        d[bit] = dist;
+      }
+    }
+    const i128 t = d[1] - d[0];
+    note("t", t);
+
+    // Scale and clamp
+    const i128 llr = rnd(static_cast<i128>(weight) * t, 24);
+    note("llr", llr);
+    if (llr > 127 || llr < -127) {
+      if (sat_count != nullptr) {
+        ++*sat_count;
+      }
+    }
+    llr_out[b] = static_cast<int8_t>(std::min<i128>(std::max<i128>(llr, -127), 127));
+  }
+}
+
+TaskOut run_task(int m, int n, int qm, const Mat& h, uint32_t s2) {
+  TaskOut out{};
+  out.aug = aug_task(m, n, h, s2);
+  if (out.aug.singular) {
+    out.qr.singular = true;
+    out.qr.q = out.aug.a;
+  } else {
+    out.qr = mgs(m, n, out.aug.a);
+  }
+  out.layers = filt(m, n, qm, out.qr, out.aug);
+  out.singular = out.aug.singular || out.qr.singular;
+  return out;
+}
+
+Desc decode_desc(const uint32_t desc[16]) {
+  Desc d{};
+  d.tag = static_cast<uint16_t>(desc[0] & 0xFFFFu);
+  d.irq = ((desc[0] >> 16) & 1u) != 0;
+  d.m = static_cast<int>(desc[1] & 0xFu);
+  d.n = static_cast<int>((desc[1] >> 4) & 0xFu);
+  d.qm = static_cast<int>((desc[1] >> 8) & 0xFu);
+  d.s = static_cast<int>((desc[1] >> 12) & 0xFu);
+  d.two_occ = ((desc[1] >> 16) & 1u) != 0;
+  d.split = static_cast<int>((desc[1] >> 20) & 0xFu);
+  d.prb_start = static_cast<int>(desc[2] & 0x1FFu);
+  d.prb_count = static_cast<int>((desc[2] >> 16) & 0x1FFu);
+  d.h_base = desc[3];
+  d.h_prb_stride = desc[4];
+  d.h_occ_stride = desc[5];
+  d.noise_base = desc[6];
+  d.noise_prb_stride = desc[7];
+  d.iq_base = desc[8];
+  d.iq_sym_stride = desc[9];
+  d.iq_prb_stride = desc[10];
+  d.llr_base = desc[11];
+  d.llr_sym_stride = desc[12];
+  d.llr_prb_stride = desc[13];
+  d.sinr_base = desc[14];
+  d.sinr_prb_stride = desc[15];
+  return d;
+}
+
+bool check_desc(const uint32_t desc[16]) {
+  const Desc d = decode_desc(desc);
+
+  // Shape
+  if (d.m < 1 || d.m > kMaxAnt) {
+    return false;
+  }
+  if (d.n < 1 || d.n > d.m) {
+    return false;
+  }
+  if (d.qm != 2 && d.qm != 4 && d.qm != 6 && d.qm != 8) {
+    return false;
+  }
+  if (d.s < 1 || d.s > 14) {
+    return false;
+  }
+  if (d.two_occ ? (d.split < 1 || d.split > d.s - 1) : (d.split != 0)) {
+    return false;
+  }
+
+  // PRB range
+  if (d.prb_count < 1 || d.prb_count > kMaxPrb || d.prb_start + d.prb_count > kMaxPrb) {
+    return false;
+  }
+
+  // Alignment
+  auto aligned = [](uint32_t value, uint32_t unit) { return (value % unit) == 0; };
+  return aligned(d.h_base, 32) && aligned(d.h_prb_stride, 32) && aligned(d.h_occ_stride, 32) &&
+         aligned(d.noise_base, 4) && aligned(d.noise_prb_stride, 4) && aligned(d.iq_base, 32) &&
+         aligned(d.iq_sym_stride, 32) && aligned(d.iq_prb_stride, 32) &&
+         aligned(d.llr_base, 2) && aligned(d.llr_sym_stride, 2) &&
+         aligned(d.llr_prb_stride, 2) && aligned(d.sinr_base, 32) &&
+         aligned(d.sinr_prb_stride, 32);
+}
+
+int iq_pitch(int m) {
+  int pitch = 1;
+  while (pitch < m) {
+    pitch *= 2;
+  }
+  return pitch;
+}
+
+namespace {
+
+uint32_t read32(MemIf& mem, uint32_t addr) {
+  uint32_t word = 0;
+  for (uint32_t byte = 0; byte < 4; ++byte) {
+    word |= static_cast<uint32_t>(mem.read8(addr + byte)) << (8 * byte);
+  }
+  return word;
+}
+
+Cplx read_sample(MemIf& mem, uint32_t addr) {
+  const uint32_t word = read32(mem, addr);
+  return Cplx{static_cast<int16_t>(word & 0xFFFFu), static_cast<int16_t>(word >> 16)};
+}
+
+}  // namespace
+
+Record run_job(const uint32_t desc[16], MemIf& mem) {
+  const Desc d = decode_desc(desc);
+  Record rec{};
+  rec.tag = d.tag;
+  if (!check_desc(desc)) {
+    rec.status = kStatusInvalidDescriptor;
+    return rec;
+  }
+  rec.status = kStatusOk;
+
+  const int occasions = d.two_occ ? 2 : 1;
+  const int pitch = iq_pitch(d.m);
+  uint32_t sat_count = 0;
+  uint32_t singular_count = 0;
+  uint32_t floored_count = 0;
+
+  for (int prb = d.prb_start; prb < d.prb_start + d.prb_count; ++prb) {
+    const uint32_t p = static_cast<uint32_t>(prb);
+    const uint32_t s2 = read32(mem, d.noise_base + p * d.noise_prb_stride);
+
+    // Filters of both occasions
+    std::vector<TaskOut> tasks;
+    for (int occ = 0; occ < occasions; ++occ) {
+      const uint32_t o = static_cast<uint32_t>(occ);
+      const uint32_t h_addr = d.h_base + p * d.h_prb_stride + o * d.h_occ_stride;
+      Mat h(d.m, std::vector<Cplx>(d.n));
+      for (int row = 0; row < d.m; ++row) {
+        for (int col = 0; col < d.n; ++col) {
+          h[row][col] = read_sample(mem, h_addr + static_cast<uint32_t>(row * d.n + col) * 4);
+        }
+      }
+      tasks.push_back(run_task(d.m, d.n, d.qm, h, s2));
+      const TaskOut& task = tasks.back();
+      singular_count += task.singular ? 1 : 0;
+      floored_count += task.aug.floored ? 1 : 0;
+
+      // SINR report
+      const uint32_t sinr_addr = d.sinr_base + p * d.sinr_prb_stride + o * 16;
+      for (int k = 0; k < d.n; ++k) {
+        const uint32_t report = task.layers[k].report;
+        mem.write8(sinr_addr + 2 * k, static_cast<uint8_t>(report & 0xFFu));
+        mem.write8(sinr_addr + 2 * k + 1, static_cast<uint8_t>(report >> 8));
+      }
+    }
+
+    // Data symbols
+    for (int sym = 0; sym < d.s; ++sym) {
+      const int occ = (d.two_occ && sym >= d.split) ? 1 : 0;
+      const TaskOut& task = tasks[occ];
+      const uint32_t s_index = static_cast<uint32_t>(sym);
+      const uint32_t iq_addr = d.iq_base + s_index * d.iq_sym_stride + p * d.iq_prb_stride;
+      const uint32_t llr_addr = d.llr_base + s_index * d.llr_sym_stride + p * d.llr_prb_stride;
+      for (int re = 0; re < kRePerPrb; ++re) {
+        std::vector<Cplx> y(d.m);
+        for (int row = 0; row < d.m; ++row) {
+          y[row] = read_sample(mem, iq_addr + static_cast<uint32_t>(re * pitch + row) * 4);
+        }
+        for (int k = 0; k < d.n; ++k) {
+          const LayerOut& layer = task.layers[k];
+          const Cplx x = equalize(d.m, layer, y);
+          int8_t llr[8];
+          int sat_bits = 0;
+          demap(d.qm, x, layer.weight, llr, &sat_bits);
+          sat_count += static_cast<uint32_t>(sat_bits);
+          const uint32_t base = llr_addr + static_cast<uint32_t>((re * d.n + k) * d.qm);
+          for (int b = 0; b < d.qm; ++b) {
+            mem.write8(base + static_cast<uint32_t>(b), static_cast<uint8_t>(llr[b]));
+          }
+        }
+      }
+    }
+  }
+
+  rec.re_count = static_cast<uint32_t>(d.prb_count * kRePerPrb * d.s);
+  rec.sat_count = sat_count;
+  rec.singular_count = static_cast<uint16_t>(singular_count);
+  rec.floored_count = static_cast<uint16_t>(floored_count);
+  return rec;
+}
+
+}  // namespace oyx

@@ -1,0 +1,147 @@
+// Oyonnax-MIMO bit-exact model
+
+#pragma once
+
+#include <cstdint>
+#include <vector>
+
+namespace oyx {
+
+struct Cplx {
+  int64_t re;
+  int64_t im;
+};
+
+// Indexed [row][col]
+using Mat = std::vector<std::vector<Cplx>>;
+
+constexpr int kMaxAnt = 8;
+constexpr int kRePerPrb = 12;
+constexpr int kMaxPrb = 273;
+constexpr int kAugFrac = 22;
+
+// Completion status codes
+enum Status : uint8_t {
+  kStatusOk = 0,
+  kStatusInvalidDescriptor = 1,
+  kStatusAxiReadError = 2,
+  kStatusAxiWriteError = 3,
+  kStatusAborted = 4,
+  kStatusFlushed = 5,
+  kStatusSoftReset = 6,
+};
+
+// Reciprocal square root and reciprocal
+uint32_t rsqrt(uint32_t f);
+uint32_t recip(uint32_t x);
+uint32_t rsqrt_seed(uint32_t index);
+uint32_t recip_seed(uint32_t index);
+
+// Column scaling and noise floor
+struct AugOut {
+  bool singular;
+  bool floored;
+  int v;
+  uint32_t ys;
+  Mat a;
+  std::vector<int> shift;
+  uint64_t noise_used;
+  uint32_t fs;
+};
+
+AugOut aug_task(int m, int n, const Mat& h, uint32_t s2);
+
+// Modified Gram-Schmidt; q is left as it was at the first singular pivot
+struct QrOut {
+  bool singular;
+  Mat q;
+  std::vector<uint64_t> nrm;
+  std::vector<int> pivot_shift;
+};
+
+QrOut mgs(int m, int n, const Mat& a);
+
+// Per-layer values and filter rows; mse and sinr8 read zero on a dead layer
+struct LayerOut {
+  bool dead;
+  std::vector<Cplx> g;
+  int x;
+  uint32_t weight;
+  uint32_t report;
+  uint32_t mse;
+  uint32_t sinr8;
+};
+
+std::vector<LayerOut> filt(int m, int n, int qm, const QrOut& qr, const AugOut& aug);
+
+// Equalizer and demapper
+Cplx equalize(int m, const LayerOut& layer, const std::vector<Cplx>& y);
+void demap(int qm, Cplx x, uint32_t weight, int8_t* llr_out, int* sat_count);
+
+// One task from H and noise to filter rows
+struct TaskOut {
+  AugOut aug;
+  QrOut qr;
+  std::vector<LayerOut> layers;
+  bool singular;
+};
+
+TaskOut run_task(int m, int n, int qm, const Mat& h, uint32_t s2);
+
+// Memory and jobs
+struct MemIf {
+  virtual ~MemIf() = default;
+  virtual uint8_t read8(uint32_t a) = 0;
+  virtual void write8(uint32_t a, uint8_t v) = 0;
+};
+
+struct Record {
+  uint16_t tag;
+  uint8_t status;
+  uint32_t fail_addr;
+  uint32_t re_count;
+  uint32_t sat_count;
+  uint16_t singular_count;
+  uint16_t floored_count;
+};
+
+struct Desc {
+  uint16_t tag;
+  bool irq;
+  int m;
+  int n;
+  int qm;
+  int s;
+  bool two_occ;
+  int split;
+  int prb_start;
+  int prb_count;
+  uint32_t h_base;
+  uint32_t h_prb_stride;
+  uint32_t h_occ_stride;
+  uint32_t noise_base;
+  uint32_t noise_prb_stride;
+  uint32_t iq_base;
+  uint32_t iq_sym_stride;
+  uint32_t iq_prb_stride;
+  uint32_t llr_base;
+  uint32_t llr_sym_stride;
+  uint32_t llr_prb_stride;
+  uint32_t sinr_base;
+  uint32_t sinr_prb_stride;
+};
+
+Desc decode_desc(const uint32_t desc[16]);
+bool check_desc(const uint32_t desc[16]);
+int iq_pitch(int m);
+Record run_job(const uint32_t desc[16], MemIf& mem);
+
+// Optional hook that sees every internal quantity, for range studies
+struct RangeProbe {
+  virtual ~RangeProbe() = default;
+  virtual void note(const char* name, int64_t value) = 0;
+};
+
+void set_range_probe(RangeProbe* probe);
+
+}  // namespace oyx

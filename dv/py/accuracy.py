@@ -1,0 +1,219 @@
+#!/usr/bin/env python3
+"""Bit-exact model against floating point: symbol error, LLR signs and SINR.
+
+Constellations and bit order come from py3gpp nrSymbolModulate. py3gpp
+nrSymbolDemodulate (soft) cross-checks the signs of the float max-log
+demapper for QPSK and 16QAM, the orders it supports.
+"""
+
+import argparse
+import sys
+
+import numpy as np
+from py3gpp import nrSymbolDemodulate
+
+import oyx_model
+import reference
+
+SHAPES = [(4, 4), (8, 8), (4, 4), (8, 8), (2, 2), (3, 3), (8, 4), (4, 2), (1, 1), (2, 1), (5, 3), (7, 7)]
+CORRELATIONS = [(0.0, 0.0), (0.5, 0.5), (0.9, 0.9), (0.9, 0.5)]
+QMS = [2, 4, 6, 8]
+RE_PER_CHANNEL = 24
+
+SINR_BANDS = [(-np.inf, -10.0), (-10.0, 0.0), (0.0, 30.0), (30.0, np.inf)]
+
+TARGET_ERROR_DB = -40.0
+TARGET_SIGN_AGREEMENT = 0.999
+TARGET_SINR_DB = 0.5
+
+
+def channel_list(count, seed, spread_count):
+    for index in range(count + spread_count):
+        rng = np.random.default_rng([seed, index])
+        m, n = SHAPES[index % len(SHAPES)]
+        rho_rx, rho_tx = CORRELATIONS[(index // len(SHAPES)) % len(CORRELATIONS)]
+        qm = int(rng.choice(QMS))
+        spread = 20.0 if index >= count else 0.0
+        snr_db = rng.uniform(0.0, 30.0)
+        yield index, reference.make_task(
+            rng, m, n, qm, snr_db, RE_PER_CHANNEL, rho_rx, rho_tx, spread
+        )
+
+
+def check_constellations():
+    """Model demapper decisions on every point of every py3gpp constellation."""
+    wrong = 0
+    for qm in QMS:
+        bits, points = reference.constellation(qm)
+        h = np.array([[4096.0 + 0j]])
+        y = np.rint(points * 4096.0)[:, None]
+        out = oyx_model.run_task(h, 1, qm, y)
+        llr = out["llr"][:, 0, :]
+        wrong += int(np.sum((llr > 0) != (bits == 0)) + np.sum(llr == 0))
+    return wrong
+
+
+def check_py3gpp_soft(task, x_ref, llr_ref):
+    """Signs of py3gpp soft demodulation against the float max-log reference."""
+    qm = task["qm"]
+    if qm not in (2, 4):
+        return 0, 0
+    symbols = x_ref.reshape(-1)
+    soft = nrSymbolDemodulate(symbols, reference.MOD_NAMES[qm], 1.0, "soft").reshape(-1, qm)
+    ref = llr_ref.reshape(-1, qm)
+    used = np.abs(ref) > 1
+    misses = int(np.sum((np.sign(soft) != np.sign(ref)) & used))
+    return misses, int(np.sum(used))
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--channels", type=int, default=2000)
+    parser.add_argument("--seed", type=int, default=2024)
+    parser.add_argument("--spread-channels", type=int, default=500)
+    args = parser.parse_args()
+
+    # Figure (a) is taken over the Rayleigh and correlated channels alone. The
+    # extra channels with a 20 dB layer power spread feed (b) and (c) and get
+    # their own symbol-error figure, which is printed but is not the target.
+    print(f"accuracy: {args.channels} channels plus {args.spread_channels} with a 20 dB layer "
+          f"power spread, seed {args.seed}, {RE_PER_CHANNEL} REs each")
+    misses = []
+
+    wrong = check_constellations()
+    print(f"constellation decisions against py3gpp nrSymbolModulate: {wrong} wrong bits (target 0)")
+    if wrong:
+        misses.append("constellation bit order")
+
+    sq_err = []
+    channel_err = []
+    sign_total = 0
+    sign_agree = 0
+    sign_misses = []
+    sinr_err = []
+    soft_misses = 0
+    soft_used = 0
+    clipped = 0
+    floored = 0
+    singular = 0
+    by_shape = {}
+    by_spread = {}
+    by_sinr = {band: [] for band in SINR_BANDS}
+    worst_float = 0.0
+    saturated_x = 0
+
+    for index, task in channel_list(args.channels, args.seed, args.spread_channels):
+        h = task["h"]
+        out = oyx_model.run_task(h, task["s2"], task["qm"], task["y"])
+        w, mse_ref, sinr_ref = reference.mmse(h, float(task["s2"]))
+        x_ref = task["y"] @ w.T
+        w_qr, _ = reference.sqrt_mmse(h, float(task["s2"]))
+        worst_float = max(worst_float, float(np.max(np.abs(w_qr - w)) / np.max(np.abs(w))))
+        x_model = out["x"] / 256.0
+        clipped += task["clipped"]
+        floored += out["floored"]
+        singular += out["singular"]
+
+        # Equalized symbols
+        err = np.abs(x_model - x_ref) ** 2
+        if task["spread_db"] == 0.0:
+            sq_err.append(err.reshape(-1))
+        channel_err.append((float(np.mean(err)), index, task))
+        by_shape.setdefault((task["m"], task["n"]), []).append(err.reshape(-1))
+        by_spread.setdefault(task["spread_db"], []).append(err.reshape(-1))
+        saturated_x += int(np.sum(np.abs(out["x"].real) >= 32767) + np.sum(np.abs(out["x"].imag) >= 32767))
+        with np.errstate(divide="ignore", invalid="ignore"):
+            layer_db = 10 * np.log10(sinr_ref)
+        for band in SINR_BANDS:
+            chosen = (layer_db >= band[0]) & (layer_db < band[1])
+            by_sinr[band].append(err[:, chosen].reshape(-1))
+
+        # LLR signs
+        llr_ref = reference.maxlog_llr(x_ref, sinr_ref, task["qm"])
+        llr_model = out["llr"].astype(float)
+        used = np.abs(llr_ref) > 1
+        agree = (np.sign(llr_model) == np.sign(llr_ref)) & used
+        sign_total += int(np.sum(used))
+        sign_agree += int(np.sum(agree))
+        for pos in zip(*np.nonzero(used & ~agree)):
+            sign_misses.append((abs(llr_ref[pos]), index, pos, llr_ref[pos], llr_model[pos]))
+        miss, count = check_py3gpp_soft(task, x_ref, llr_ref)
+        soft_misses += miss
+        soft_used += count
+
+        # Reported SINR
+        for k in range(task["n"]):
+            sinr_db = 10 * np.log10(sinr_ref[k]) if sinr_ref[k] > 0 else -np.inf
+            if 0.0 <= sinr_db <= 30.0:
+                report = out["report"][k] / 16.0
+                got_db = 10 * np.log10(report) if report > 0 else -np.inf
+                sinr_err.append((abs(got_db - sinr_db), index, k, sinr_db, got_db))
+
+        if (index + 1) % 250 == 0:
+            print(f"  {index + 1} channels done")
+
+    print(f"float references: SciPy QR square-root filter against NumPy solve, worst relative "
+          f"difference {worst_float:.2e} (target 1e-9)")
+    if worst_float > 1e-9:
+        misses.append("float references disagree")
+    print(f"clipped 16-bit parts: {clipped}, floored tasks: {floored}, singular tasks: {singular}")
+
+    # Figure (a)
+    mean_err_db = 10 * np.log10(np.mean(np.concatenate(sq_err)))
+    ok_a = mean_err_db <= TARGET_ERROR_DB
+    print(f"(a) mean equalized-symbol error {mean_err_db:.1f} dB of Es over {len(sq_err)} channels, "
+          f"target <= {TARGET_ERROR_DB} dB: "
+          f"{'pass' if ok_a else 'MISS'}")
+    for shape in sorted(by_shape):
+        shape_db = 10 * np.log10(np.mean(np.concatenate(by_shape[shape])))
+        print(f"    {shape[0]}x{shape[1]}: {shape_db:.1f} dB over {len(by_shape[shape])} channels")
+    for spread in sorted(by_spread):
+        spread_db = 10 * np.log10(np.mean(np.concatenate(by_spread[spread])))
+        print(f"    layer power spread {spread:.0f} dB: {spread_db:.1f} dB over {len(by_spread[spread])} channels")
+    for band in SINR_BANDS:
+        values = np.concatenate(by_sinr[band])
+        if values.size:
+            band_db = 10 * np.log10(np.mean(values))
+            print(f"    layers with float SINR {band[0]} to {band[1]} dB: {band_db:.1f} dB over {values.size} symbols")
+    print(f"    saturated parts of x: {saturated_x}")
+    print("    worst channels:")
+    for err, index, task in sorted(channel_err, key=lambda item: -item[0])[:5]:
+        print(f"    channel {index}: {10 * np.log10(err):.1f} dB, {task['m']}x{task['n']} qm {task['qm']} "
+              f"snr {task['snr_db']:.1f} dB rho {task['rho']} spread {task['spread_db']:.0f} dB")
+    if not ok_a:
+        misses.append("(a) symbol error")
+
+    # Figure (b)
+    rate = sign_agree / max(sign_total, 1)
+    ok_b = rate >= TARGET_SIGN_AGREEMENT and sign_total > 0
+    print(f"(b) LLR sign agreement {100 * rate:.4f}% of {sign_total} bits with |LLR| > 1, "
+          f"target >= {100 * TARGET_SIGN_AGREEMENT:.1f}%: {'pass' if ok_b else 'MISS'}")
+    print(f"    {sign_total - sign_agree} disagreements; largest float LLRs among them:")
+    for magnitude, index, pos, ref, got in sorted(sign_misses, key=lambda item: -item[0])[:5]:
+        print(f"    channel {index} RE {pos[0]} layer {pos[1]} bit {pos[2]}: float {ref:.2f}, model {got:.0f}")
+    if not ok_b:
+        misses.append("(b) LLR signs")
+    print(f"    py3gpp nrSymbolDemodulate soft signs against the float max-log: "
+          f"{soft_misses} of {soft_used} QPSK and 16QAM bits differ (target 0)")
+    if soft_misses:
+        misses.append("py3gpp soft demodulation")
+
+    # Figure (c)
+    worst = max((item[0] for item in sinr_err), default=np.inf)
+    ok_c = worst <= TARGET_SINR_DB
+    print(f"(c) reported SINR worst error {worst:.3f} dB over {len(sinr_err)} layers with true SINR "
+          f"0 to 30 dB, target <= {TARGET_SINR_DB} dB: {'pass' if ok_c else 'MISS'}")
+    for err, index, k, ref_db, got_db in sorted(sinr_err, key=lambda item: -item[0])[:5]:
+        print(f"    channel {index} layer {k}: float {ref_db:.2f} dB, reported {got_db:.2f} dB")
+    if not ok_c:
+        misses.append("(c) SINR")
+
+    if misses:
+        print("accuracy: MISS on " + ", ".join(misses))
+        return 1
+    print("accuracy: every target met")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
