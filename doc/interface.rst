@@ -107,7 +107,10 @@ awcache and arcache 4'b0011, awprot and arprot 0, awlock and arlock 0 and
 awqos and arqos 0. No burst crosses a 4 KB boundary. At most 8 read bursts
 and 8 write bursts are outstanding. Read bursts for H and noise use ARID 0,
 read bursts for IQ use ARID 1, and every write uses AWID 0. rready_o and
-bready_o are high whenever the block is out of reset. W beats follow their
+bready_o are driven by flops that leave reset low and are high from the second
+cycle after the internal reset ends, before any request can have been issued.
+The burst attribute outputs (ID, size, burst type, cache, protection, lock
+and QoS) are constants, and every other AXI output is driven from a flop. W beats follow their
 AW in order, and a write burst is issued only when all of its data is ready,
 so W never stalls in the middle of a burst on the block's side.
 

@@ -1,0 +1,215 @@
+// DMA
+
+`include "oyx_assert.svh"
+
+module oyx_dma
+  import oyx_pkg::*;
+  import oyx_dma_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Killed commands arrive marked by oyx_job and are read like any other,
+    // so the per-slot kill is not used yet.
+    input logic [NumSlots-1:0] kill_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Stream commands
+    input  logic    hn_cmd_valid_i,
+    input  rd_cmd_t hn_cmd_i,
+    output logic    hn_cmd_ready_o,
+    input  logic    iq_cmd_valid_i,
+    input  rd_cmd_t iq_cmd_i,
+    output logic    iq_cmd_ready_o,
+
+    // Read data and returned credits
+    output logic                      hn_beat_valid_o,
+    output rd_beat_t                  hn_beat_o,
+    input  logic     [CreditRetW-1:0] hn_credit_i,
+    output logic                      iq_beat_valid_o,
+    output rd_beat_t                  iq_beat_o,
+    input  logic     [CreditRetW-1:0] iq_credit_i,
+
+    // Write beats
+    input  logic     wr_valid_i,
+    input  wr_beat_t wr_i,
+    output logic     wr_ready_o,
+
+    // Status and errors
+    output logic  [NumSlots-1:0] slot_idle_o,
+    output logic                 idle_o,
+    output logic                 rd_err_valid_o,
+    output slot_t                rd_err_slot_o,
+    output addr_t                rd_err_addr_o,
+    output logic                 wr_err_valid_o,
+    output slot_t                wr_err_slot_o,
+    output addr_t                wr_err_addr_o,
+
+    // AXI write address
+    output logic  [ AxiIdW-1:0] m_axi_awid_o,
+    output addr_t               m_axi_awaddr_o,
+    output logic  [AxiLenW-1:0] m_axi_awlen_o,
+    output logic  [        2:0] m_axi_awsize_o,
+    output logic  [        1:0] m_axi_awburst_o,
+    output logic                m_axi_awlock_o,
+    output logic  [        3:0] m_axi_awcache_o,
+    output logic  [        2:0] m_axi_awprot_o,
+    output logic  [        3:0] m_axi_awqos_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+
+    // AXI write data
+    output beat_t m_axi_wdata_o,
+    output strb_t m_axi_wstrb_o,
+    output logic  m_axi_wlast_o,
+    output logic  m_axi_wvalid_o,
+    input  logic  m_axi_wready_i,
+
+    // AXI write response
+    input  logic [AxiIdW-1:0] m_axi_bid_i,
+    input  logic [       1:0] m_axi_bresp_i,
+    input  logic              m_axi_bvalid_i,
+    output logic              m_axi_bready_o,
+
+    // AXI read address
+    output logic  [ AxiIdW-1:0] m_axi_arid_o,
+    output addr_t               m_axi_araddr_o,
+    output logic  [AxiLenW-1:0] m_axi_arlen_o,
+    output logic  [        2:0] m_axi_arsize_o,
+    output logic  [        1:0] m_axi_arburst_o,
+    output logic                m_axi_arlock_o,
+    output logic  [        3:0] m_axi_arcache_o,
+    output logic  [        2:0] m_axi_arprot_o,
+    output logic  [        3:0] m_axi_arqos_o,
+    output logic                m_axi_arvalid_o,
+    input  logic                m_axi_arready_i,
+
+    // AXI read data
+    input  logic  [AxiIdW-1:0] m_axi_rid_i,
+    input  beat_t              m_axi_rdata_i,
+    input  logic  [       1:0] m_axi_rresp_i,
+    input  logic               m_axi_rlast_i,
+    input  logic               m_axi_rvalid_i,
+    output logic               m_axi_rready_o
+);
+
+  logic [NumSlots-1:0] rd_busy;
+  logic [NumSlots-1:0] wr_busy;
+
+  oyx_dma_rd u_rd (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .hn_cmd_valid_i (hn_cmd_valid_i),
+      .hn_cmd_i       (hn_cmd_i),
+      .hn_cmd_ready_o (hn_cmd_ready_o),
+      .iq_cmd_valid_i (iq_cmd_valid_i),
+      .iq_cmd_i       (iq_cmd_i),
+      .iq_cmd_ready_o (iq_cmd_ready_o),
+      .hn_beat_valid_o(hn_beat_valid_o),
+      .hn_beat_o      (hn_beat_o),
+      .hn_credit_i    (hn_credit_i),
+      .iq_beat_valid_o(iq_beat_valid_o),
+      .iq_beat_o      (iq_beat_o),
+      .iq_credit_i    (iq_credit_i),
+      .slot_busy_o    (rd_busy),
+      .rd_err_valid_o (rd_err_valid_o),
+      .rd_err_slot_o  (rd_err_slot_o),
+      .rd_err_addr_o  (rd_err_addr_o),
+      .m_axi_arid_o   (m_axi_arid_o),
+      .m_axi_araddr_o (m_axi_araddr_o),
+      .m_axi_arlen_o  (m_axi_arlen_o),
+      .m_axi_arvalid_o(m_axi_arvalid_o),
+      .m_axi_arready_i(m_axi_arready_i),
+      .m_axi_rid_i    (m_axi_rid_i),
+      .m_axi_rdata_i  (m_axi_rdata_i),
+      .m_axi_rresp_i  (m_axi_rresp_i),
+      .m_axi_rlast_i  (m_axi_rlast_i),
+      .m_axi_rvalid_i (m_axi_rvalid_i),
+      .m_axi_rready_o (m_axi_rready_o)
+  );
+
+  oyx_dma_wr u_wr (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .wr_valid_i     (wr_valid_i),
+      .wr_i           (wr_i),
+      .wr_ready_o     (wr_ready_o),
+      .slot_busy_o    (wr_busy),
+      .wr_err_valid_o (wr_err_valid_o),
+      .wr_err_slot_o  (wr_err_slot_o),
+      .wr_err_addr_o  (wr_err_addr_o),
+      .m_axi_awid_o   (m_axi_awid_o),
+      .m_axi_awaddr_o (m_axi_awaddr_o),
+      .m_axi_awlen_o  (m_axi_awlen_o),
+      .m_axi_awvalid_o(m_axi_awvalid_o),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata_o),
+      .m_axi_wstrb_o  (m_axi_wstrb_o),
+      .m_axi_wlast_o  (m_axi_wlast_o),
+      .m_axi_wvalid_o (m_axi_wvalid_o),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready_o)
+  );
+
+  // Fixed burst attributes
+  assign m_axi_awsize_o = AxiSizeBeat;
+  assign m_axi_awburst_o = AxiBurstIncr;
+  assign m_axi_awlock_o = 1'b0;
+  assign m_axi_awcache_o = AxiCacheDefault;
+  assign m_axi_awprot_o = '0;
+  assign m_axi_awqos_o = '0;
+  assign m_axi_arsize_o = AxiSizeBeat;
+  assign m_axi_arburst_o = AxiBurstIncr;
+  assign m_axi_arlock_o = 1'b0;
+  assign m_axi_arcache_o = AxiCacheDefault;
+  assign m_axi_arprot_o = '0;
+  assign m_axi_arqos_o = '0;
+
+  assign slot_idle_o = ~(rd_busy | wr_busy);
+  assign idle_o = &slot_idle_o;
+
+`ifndef SYNTHESIS
+  // An accepted command or beat keeps its slot busy from the next cycle. The
+  // acceptance is registered here because Verilator shares the $past state of
+  // an implication between the iterations of a generate loop.
+  logic [NumSlots-1:0] taken;
+  logic [NumSlots-1:0] taken_q;
+
+  always_comb begin
+    taken = '0;
+    if (hn_cmd_valid_i && hn_cmd_ready_o) begin
+      taken[hn_cmd_i.slot] = 1'b1;
+    end
+    if (iq_cmd_valid_i && iq_cmd_ready_o) begin
+      taken[iq_cmd_i.slot] = 1'b1;
+    end
+    if (wr_valid_i && wr_ready_o) begin
+      taken[wr_i.slot] = 1'b1;
+    end
+    if (clear_i) begin
+      taken = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      taken_q <= '0;
+    end else begin
+      taken_q <= taken;
+    end
+  end
+
+  `OYX_ASSERT(TakenMakesBusy, (taken_q & slot_idle_o) == '0)
+`endif
+
+  `OYX_ASSERT(IdleMeansQuiet, idle_o |-> (!m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o))
+  `OYX_ASSERT_NEVER(BeatsCollide, hn_beat_valid_o && iq_beat_valid_o)
+
+endmodule

@@ -1,0 +1,61 @@
+// DMA definitions
+
+package oyx_dma_pkg;
+
+  import oyx_pkg::*;
+
+  // Read streams
+  localparam int unsigned NumStreams = 2;
+  localparam int unsigned StreamHn = 0;
+  localparam int unsigned StreamIq = 1;
+  localparam int unsigned CmdQueueDepth = 2;
+
+  // Credits returned per cycle and credit counters
+  localparam int unsigned CreditRetW = 6;
+  localparam int unsigned CreditW = 8;
+
+  // Beat addresses and 4 KB pages
+  localparam int unsigned BeatAddrW = AxiAddrW - BeatBytesW;
+  localparam int unsigned PageBytesW = 12;
+  localparam int unsigned PageBeatW = PageBytesW - BeatBytesW;
+  localparam int unsigned PageBeats = 1 << PageBeatW;
+  localparam int unsigned WordSelW = BeatBytesW - 2;
+  localparam int unsigned BeatWords = AxiDataW / 32;
+
+  typedef logic [BeatAddrW-1:0] beat_addr_t;
+
+  // Outstanding bursts and per-slot activity
+  localparam int unsigned RdOutW = $clog2(MaxReadsOutstanding + 1);
+  localparam int unsigned WrOutW = $clog2(MaxWritesOutstanding + 1);
+  localparam int unsigned PendW = 5;
+
+  // Read burst waiting for its data
+  typedef struct packed {
+    slot_t                slot;
+    logic                 is_noise;
+    logic                 killed;
+    logic                 cmd_last;
+    logic [WordSelW-1:0]  word;
+    logic [CmdBeatsW-1:0] len;
+    beat_addr_t           addr;
+  } rd_burst_t;
+
+  // Write buffer
+  localparam int unsigned WrBufAddrW = $clog2(WrBufBeats);
+  localparam int unsigned WrBufLevelW = $clog2(WrBufBeats + 1);
+  localparam int unsigned WrBurstDepth = 8;
+
+  // Write burst complete in the buffer
+  typedef struct packed {
+    slot_t              slot;
+    logic [AxiLenW-1:0] len;
+    beat_addr_t         addr;
+  } wr_burst_t;
+
+  // Write burst waiting for its response
+  typedef struct packed {
+    slot_t      slot;
+    beat_addr_t addr;
+  } wr_resp_t;
+
+endpackage

@@ -1,0 +1,517 @@
+// DMA write side
+
+`include "oyx_assert.svh"
+
+module oyx_dma_wr
+  import oyx_pkg::*;
+  import oyx_dma_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Write beats
+    input  logic     wr_valid_i,
+    input  wr_beat_t wr_i,
+    output logic     wr_ready_o,
+
+    // Status
+    output logic  [NumSlots-1:0] slot_busy_o,
+    output logic                 wr_err_valid_o,
+    output slot_t                wr_err_slot_o,
+    output addr_t                wr_err_addr_o,
+
+    // AXI write address
+    output logic  [ AxiIdW-1:0] m_axi_awid_o,
+    output addr_t               m_axi_awaddr_o,
+    output logic  [AxiLenW-1:0] m_axi_awlen_o,
+    output logic                m_axi_awvalid_o,
+    input  logic                m_axi_awready_i,
+
+    // AXI write data
+    output beat_t m_axi_wdata_o,
+    output strb_t m_axi_wstrb_o,
+    output logic  m_axi_wlast_o,
+    output logic  m_axi_wvalid_o,
+    input  logic  m_axi_wready_i,
+
+    // AXI write response
+    input  logic [AxiIdW-1:0] m_axi_bid_i,
+    input  logic [       1:0] m_axi_bresp_i,
+    input  logic              m_axi_bvalid_i,
+    output logic              m_axi_bready_o
+);
+
+  localparam logic [WrBufLevelW-1:0] BufFull = WrBufLevelW'(WrBufBeats);
+  localparam logic [PageBeatW-1:0] PageLastBeat = '1;
+
+  // Beat intake
+  logic                                    in_fire;
+  logic                                    in_starts;
+  logic                                    in_ends;
+  beat_addr_t                              in_addr;
+  logic       [    AxiLenW-1:0]            open_cnt_d;
+  logic       [    AxiLenW-1:0]            open_cnt_q;
+  beat_addr_t                              open_addr_d;
+  beat_addr_t                              open_addr_q;
+  wr_burst_t                               closed;
+  logic                                    closed_ready;
+  strb_t                                   in_strb;
+
+  // Write buffer
+  logic       [ WrBufAddrW-1:0]            wptr_q;
+  logic       [ WrBufAddrW-1:0]            rptr_q;
+  logic       [WrBufLevelW-1:0]            level_d;
+  logic       [WrBufLevelW-1:0]            level_q;
+  beat_t                                   ram_data;
+  strb_t                                   ram_strb;
+
+  // Address channel
+  logic                                    ready_valid;
+  wr_burst_t                               ready_burst;
+  logic                                    aw_load;
+  logic                                    aw_fire;
+  logic                                    awvalid_d;
+  logic                                    awvalid_q;
+  addr_t                                   awaddr_d;
+  addr_t                                   awaddr_q;
+  logic       [    AxiLenW-1:0]            awlen_d;
+  logic       [    AxiLenW-1:0]            awlen_q;
+  logic       [     WrOutW-1:0]            out_d;
+  logic       [     WrOutW-1:0]            out_q;
+  logic                                    resp_ready;
+  logic                                    resp_valid;
+  wr_resp_t                                resp_head;
+  logic       [     WrOutW-1:0]            resp_level;
+
+  // Data channel
+  logic                                    wq_ready;
+  logic                                    wq_valid;
+  logic       [    AxiLenW-1:0]            wq_len;
+  logic                                    w_issue;
+  logic                                    w_burst_end;
+  logic                                    w_pop;
+  logic       [            1:0]            w_occ;
+  logic       [    AxiLenW-1:0]            w_cnt_q;
+  logic                                    inflight_q;
+  logic                                    inflight_last_q;
+  logic                                    wvalid_d;
+  logic                                    wvalid_q;
+  logic                                    wlast_d;
+  logic                                    wlast_q;
+  beat_t                                   wdata_d;
+  beat_t                                   wdata_q;
+  strb_t                                   wstrb_d;
+  strb_t                                   wstrb_q;
+  logic                                    skid_valid_d;
+  logic                                    skid_valid_q;
+  logic                                    skid_last_q;
+  beat_t                                   skid_data_q;
+  strb_t                                   skid_strb_q;
+  logic                                    skid_load;
+
+  // Responses and slot activity
+  logic                                    bready_q;
+  logic                                    b_fire;
+  logic                                    b_err;
+  logic                                    err_valid_q;
+  slot_t                                   err_slot_q;
+  addr_t                                   err_addr_q;
+  logic       [   NumSlots-1:0][PendW-1:0] pend_d;
+  logic       [   NumSlots-1:0][PendW-1:0] pend_q;
+
+  // Take a beat only when the buffer and the burst queue have room
+  assign wr_ready_o = (level_q != BufFull) && closed_ready;
+  assign in_fire = wr_valid_i && wr_ready_o;
+  assign in_addr = wr_i.addr[AxiAddrW-1:BeatBytesW];
+  assign in_starts = wr_i.first || (in_addr[PageBeatW-1:0] == '0);
+  assign in_ends = wr_i.last || (in_addr[PageBeatW-1:0] == PageLastBeat);
+
+  // Dropped data goes out with zero strobes
+  assign in_strb = wr_i.killed ? '0 : wr_i.strb;
+
+  // Follow the burst being filled
+  always_comb begin
+    open_addr_d = open_addr_q;
+    open_cnt_d  = open_cnt_q;
+    if (in_fire) begin
+      if (in_starts) begin
+        open_addr_d = in_addr;
+      end
+      if (in_ends) begin
+        open_cnt_d = '0;
+      end else if (in_starts) begin
+        open_cnt_d = AxiLenW'(1);
+      end else begin
+        open_cnt_d = open_cnt_q + 1'b1;
+      end
+    end
+    if (clear_i) begin
+      open_cnt_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_addr_q <= '0;
+      open_cnt_q  <= '0;
+    end else begin
+      open_addr_q <= open_addr_d;
+      open_cnt_q  <= open_cnt_d;
+    end
+  end
+
+  assign closed = '{
+          slot: wr_i.slot,
+          len: in_starts ? '0 : open_cnt_q,
+          addr: in_starts ? in_addr : open_addr_q
+      };
+
+  // Queue bursts whose data is complete; the level is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  oyx_fifo #(
+      .T    (wr_burst_t),
+      .Depth(WrBurstDepth)
+  ) u_ready (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (in_fire && in_ends),
+      .in_ready_o (closed_ready),
+      .in_data_i  (closed),
+      .out_valid_o(ready_valid),
+      .out_ready_i(aw_load),
+      .out_data_o (ready_burst),
+      .level_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Store beats in arrival order, strobes beside the data
+  oyx_ram_1r1w #(
+      .Depth(WrBufBeats),
+      .Width(AxiStrbW + AxiDataW)
+  ) u_buffer (
+      .clk_i  (clk_i),
+      .we_i   (in_fire),
+      .waddr_i(wptr_q),
+      .wdata_i({in_strb, wr_i.data}),
+      .re_i   (w_issue),
+      .raddr_i(rptr_q),
+      .rdata_o({ram_strb, ram_data})
+  );
+
+  always_comb begin
+    level_d = level_q;
+    if (in_fire && !w_issue) begin
+      level_d = level_q + 1'b1;
+    end else if (w_issue && !in_fire) begin
+      level_d = level_q - 1'b1;
+    end
+    if (clear_i) begin
+      level_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wptr_q  <= '0;
+      rptr_q  <= '0;
+      level_q <= '0;
+    end else if (clear_i) begin
+      wptr_q  <= '0;
+      rptr_q  <= '0;
+      level_q <= '0;
+    end else begin
+      wptr_q  <= wptr_q + WrBufAddrW'(in_fire);
+      rptr_q  <= rptr_q + WrBufAddrW'(w_issue);
+      level_q <= level_d;
+    end
+  end
+
+  // Issue AW for a complete burst while fewer than eight are outstanding
+  assign aw_load = ready_valid && (!awvalid_q || m_axi_awready_i) &&
+      (out_q != WrOutW'(MaxWritesOutstanding)) && !clear_i;
+  assign aw_fire = awvalid_q && m_axi_awready_i;
+
+  always_comb begin
+    awvalid_d = awvalid_q;
+    awaddr_d  = awaddr_q;
+    awlen_d   = awlen_q;
+    if (m_axi_awready_i) begin
+      awvalid_d = 1'b0;
+    end
+    if (aw_load) begin
+      awvalid_d = 1'b1;
+      awaddr_d  = {ready_burst.addr, BeatBytesW'(0)};
+      awlen_d   = ready_burst.len;
+    end
+    if (clear_i) begin
+      awvalid_d = 1'b0;
+    end
+  end
+
+  // Count bursts from AW to B
+  always_comb begin
+    out_d = out_q;
+    if (aw_load) begin
+      out_d = out_d + 1'b1;
+    end
+    if (b_fire) begin
+      out_d = out_d - 1'b1;
+    end
+    if (clear_i) begin
+      out_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      awvalid_q <= 1'b0;
+      awaddr_q  <= '0;
+      awlen_q   <= '0;
+      out_q     <= '0;
+    end else begin
+      awvalid_q <= awvalid_d;
+      awaddr_q  <= awaddr_d;
+      awlen_q   <= awlen_d;
+      out_q     <= out_d;
+    end
+  end
+
+  assign m_axi_awvalid_o = awvalid_q;
+  assign m_axi_awid_o    = AwIdLlr;
+  assign m_axi_awaddr_o  = awaddr_q;
+  assign m_axi_awlen_o   = awlen_q;
+
+  // Keep each burst for its response
+  oyx_fifo #(
+      .T    (wr_resp_t),
+      .Depth(MaxWritesOutstanding)
+  ) u_resp (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (aw_load),
+      .in_ready_o (resp_ready),
+      .in_data_i  ('{slot: ready_burst.slot, addr: ready_burst.addr}),
+      .out_valid_o(resp_valid),
+      .out_ready_i(b_fire),
+      .out_data_o (resp_head),
+      .level_o    (resp_level)
+  );
+
+  // Release W only after its AW has been accepted; the level is not needed
+  /* verilator lint_off PINCONNECTEMPTY */
+  oyx_fifo #(
+      .T    (logic [AxiLenW-1:0]),
+      .Depth(MaxWritesOutstanding)
+  ) u_wq (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (aw_fire),
+      .in_ready_o (wq_ready),
+      .in_data_i  (awlen_q),
+      .out_valid_o(wq_valid),
+      .out_ready_i(w_issue && w_burst_end),
+      .out_data_o (wq_len),
+      .level_o    ()
+  );
+  /* verilator lint_on PINCONNECTEMPTY */
+
+  // Read ahead while the output and skid registers can take the data, so the
+  // skid register is never full when RAM data arrives
+  assign w_pop = wvalid_q && m_axi_wready_i;
+  assign w_occ = 2'(wvalid_q) + 2'(skid_valid_q) + 2'(inflight_q);
+  assign w_issue = wq_valid && ((w_occ - 2'(w_pop)) <= 2'd1) && !clear_i;
+  assign w_burst_end = (w_cnt_q == wq_len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_cnt_q         <= '0;
+      inflight_q      <= 1'b0;
+      inflight_last_q <= 1'b0;
+    end else if (clear_i) begin
+      w_cnt_q         <= '0;
+      inflight_q      <= 1'b0;
+      inflight_last_q <= 1'b0;
+    end else begin
+      inflight_q <= w_issue;
+      if (w_issue) begin
+        w_cnt_q         <= w_burst_end ? '0 : w_cnt_q + 1'b1;
+        inflight_last_q <= w_burst_end;
+      end
+    end
+  end
+
+  // Fill the output register from the skid register or the RAM
+  always_comb begin
+    wvalid_d     = wvalid_q;
+    wlast_d      = wlast_q;
+    wdata_d      = wdata_q;
+    wstrb_d      = wstrb_q;
+    skid_valid_d = skid_valid_q;
+    skid_load    = 1'b0;
+    if (!wvalid_q || w_pop) begin
+      if (skid_valid_q) begin
+        wvalid_d     = 1'b1;
+        wlast_d      = skid_last_q;
+        wdata_d      = skid_data_q;
+        wstrb_d      = skid_strb_q;
+        skid_valid_d = 1'b0;
+      end else begin
+        wvalid_d = inflight_q;
+        wlast_d  = inflight_last_q;
+        wdata_d  = ram_data;
+        wstrb_d  = ram_strb;
+      end
+    end else if (inflight_q) begin
+      skid_valid_d = 1'b1;
+      skid_load    = 1'b1;
+    end
+    if (clear_i) begin
+      wvalid_d     = 1'b0;
+      skid_valid_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wvalid_q     <= 1'b0;
+      wlast_q      <= 1'b0;
+      skid_valid_q <= 1'b0;
+      skid_last_q  <= 1'b0;
+    end else begin
+      wvalid_q     <= wvalid_d;
+      wlast_q      <= wlast_d;
+      skid_valid_q <= skid_valid_d;
+      if (skid_load) begin
+        skid_last_q <= inflight_last_q;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wdata_q <= wdata_d;
+    wstrb_q <= wstrb_d;
+    if (skid_load) begin
+      skid_data_q <= ram_data;
+      skid_strb_q <= ram_strb;
+    end
+  end
+
+  assign m_axi_wvalid_o = wvalid_q;
+  assign m_axi_wlast_o = wlast_q;
+  assign m_axi_wdata_o = wdata_q;
+  assign m_axi_wstrb_o = wstrb_q;
+
+  // Take every response and report errors with the burst address
+  assign b_fire = m_axi_bvalid_i && bready_q;
+  assign b_err = (m_axi_bresp_i == AxiRespSlverr) || (m_axi_bresp_i == AxiRespDecerr);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q    <= 1'b0;
+      err_valid_q <= 1'b0;
+      err_slot_q  <= '0;
+      err_addr_q  <= '0;
+    end else begin
+      bready_q    <= 1'b1;
+      err_valid_q <= b_fire && b_err && !clear_i;
+      if (b_fire && b_err) begin
+        err_slot_q <= resp_head.slot;
+        err_addr_q <= {resp_head.addr, BeatBytesW'(0)};
+      end
+    end
+  end
+
+  assign m_axi_bready_o = bready_q;
+  assign wr_err_valid_o = err_valid_q;
+  assign wr_err_slot_o  = err_slot_q;
+  assign wr_err_addr_o  = err_addr_q;
+
+  // Count bursts per slot from their first beat to their response
+  always_comb begin
+    for (int t = 0; t < NumSlots; t++) begin
+      pend_d[t] = pend_q[t];
+      if (in_fire && in_starts && (wr_i.slot == slot_t'(t))) begin
+        pend_d[t] = pend_d[t] + 1'b1;
+      end
+      if (b_fire && (resp_head.slot == slot_t'(t))) begin
+        pend_d[t] = pend_d[t] - 1'b1;
+      end
+      if (clear_i) begin
+        pend_d[t] = '0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q <= '0;
+    end else begin
+      pend_q <= pend_d;
+    end
+  end
+
+  for (genvar t = 0; t < NumSlots; t++) begin : gen_slot_busy
+    assign slot_busy_o[t] = (pend_q[t] != '0);
+  end
+
+  // Outstanding count and buffer
+  `OYX_ASSERT(WritesOutstandingMax, 32'(out_q) <= MaxWritesOutstanding)
+  `OYX_ASSERT_NEVER(WritesOutstandingUnderflow, b_fire && (out_q == '0))
+  `OYX_ASSERT(WritesZeroWhenIdle,
+              (slot_busy_o == '0) |-> ((out_q == '0) && (level_q == '0) && !awvalid_q && !wvalid_q))
+  `OYX_ASSERT(BufferLevelMax, level_q <= BufFull)
+  `OYX_ASSERT_NEVER(ResponseQueueFull, aw_load && !resp_ready)
+  `OYX_ASSERT(ResponseQueueMatchesCount, resp_level == out_q)
+  `OYX_ASSERT_NEVER(DataQueueFull, aw_fire && !wq_ready)
+  `OYX_ASSERT_NEVER(SkidOverrun, inflight_q && skid_valid_q)
+
+  // A burst must fit in the buffer, or it would never be issued
+  `OYX_ASSERT(BurstFitsBuffer, (in_fire && !in_starts) |-> (32'(open_cnt_q) < WrBufBeats))
+
+  // Beat intake
+  `OYX_ASSERT_STABLE(BeatHeld, wr_valid_i, wr_ready_o, wr_i)
+  for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
+    `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
+  end
+
+  // Write channels
+  `OYX_ASSERT_STABLE(AwHeld, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
+                                                                m_axi_awlen_o})
+  `OYX_ASSERT_STABLE(WHeld, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
+                                                             m_axi_wlast_o})
+  `OYX_ASSERT(
+      AwWithinPage,
+      m_axi_awvalid_o |-> ((32'(m_axi_awaddr_o[PageBytesW-1:BeatBytesW]) + 32'(m_axi_awlen_o)) < PageBeats))
+  `OYX_ASSERT(BidKnown, b_fire |-> (resp_valid && (m_axi_bid_i == AwIdLlr)))
+
+`ifndef SYNTHESIS
+  // Blocks arrive as runs of consecutive beats of one slot
+  logic       in_block_q;
+  beat_addr_t next_addr_q;
+  slot_t      block_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      in_block_q   <= 1'b0;
+      next_addr_q  <= '0;
+      block_slot_q <= '0;
+    end else if (clear_i) begin
+      in_block_q <= 1'b0;
+    end else if (in_fire) begin
+      in_block_q   <= !wr_i.last;
+      next_addr_q  <= in_addr + 1'b1;
+      block_slot_q <= wr_i.slot;
+    end
+  end
+
+  `OYX_ASSERT(FirstStartsBlock, (in_fire && wr_i.first) |-> !in_block_q)
+  `OYX_ASSERT(
+      BlockContinues,
+      (in_fire && !wr_i.first) |-> (in_block_q && (in_addr == next_addr_q) && (wr_i.slot == block_slot_q)))
+`endif
+
+endmodule
