@@ -31,10 +31,17 @@ void note(const char* name, const Cplx& value) {
 
 // Round half up by 2^k, or scale up by 2^-k when k <= 0
 i128 rnd(i128 v, int k) {
+  // Every value here is far below 2^100, so a shift past 120 rounds to zero
+  if (k > 120) {
+    return 0;
+  }
   if (k > 0) {
     return (v + (static_cast<i128>(1) << (k - 1))) >> k;
   }
   if (k < 0) {
+    if (v == 0) {
+      return 0;
+    }
     if (-k > 100) {
       std::abort();
     }

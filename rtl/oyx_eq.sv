@@ -1,0 +1,612 @@
+// Equalizer
+
+`include "oyx_assert.svh"
+
+module oyx_eq
+  import oyx_pkg::*;
+(
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  logic                                        clear_i,
+    input  job_ctx_t      [NumSlots-1:0]                ctx_i,
+    input  logic                                        pair_valid_i,
+    input  eq_pair_t                                    pair_i,
+    output logic                                        pair_ready_o,
+    output logic                                        bank_release_o,
+    output logic                                        fbuf_rd_en_o,
+    output fbuf_rd_addr_t                               fbuf_rd_addr_o,
+    input  cplx16_t       [  2*MaxM-1:0]                fbuf_rd_data_i,
+    input  layer_info_t   [NumBanks-1:0][1:0][MaxN-1:0] fbuf_info_i,
+    input  logic          [NumBanks-1:0][1:0]           fbuf_singular_i,
+    input  logic          [NumBanks-1:0][1:0]           fbuf_floored_i,
+    input  logic                                        iq_beat_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the data of an IQ beat is stored, the slot feeds a check only
+    input  rd_beat_t                                    iq_beat_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic          [         5:0]                iq_credit_o,
+    output logic                                        item_valid_o,
+    output eq_item_t                                    item_o,
+    input  logic                                        item_ready_i,
+    output logic                                        busy_o
+);
+
+  localparam int unsigned IqAddrW = $clog2(IqBufBeats);
+  localparam int unsigned IqLevelW = $clog2(IqBufBeats + 1);
+  localparam int unsigned SamplePosW = 7;
+  localparam int unsigned BlockBeatsW = 4;
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned CreditW = 6;
+  localparam int unsigned MacStages = 5;
+  localparam logic [ReW-1:0] LastRe = ReW'(RePerPrb - 1);
+
+  // Shift of the equalizer sum for a row exponent X is 15 - X, limited to
+  // the range in which the result still changes
+  localparam int signed ShiftBias = 15;
+  localparam int signed ShiftMax = 52;
+
+  typedef enum logic {
+    PHASE_SINR   = 1'b0,
+    PHASE_SYMBOL = 1'b1
+  } phase_e;
+
+  // Item fields that travel with the datapath
+  typedef struct packed {
+    item_kind_e              kind;
+    slot_t                   slot;
+    logic                    eoj;
+    logic                    blk_last;
+    logic                    re_last;
+    logic [PrbW-1:0]         prb;
+    logic [SymW-1:0]         sym;
+    logic                    occ;
+    logic [ReW-1:0]          re;
+    logic [1:0]              lpair;
+    logic                    two_layers;
+    logic [1:0][WeightW-1:0] value;
+    logic                    singular;
+    logic                    floored;
+    logic                    mac;
+  } meta_t;
+
+  // Fields needed only while the RAM reads are in flight
+  typedef struct packed {
+    fbuf_rd_addr_t          fbuf_addr;
+    logic [IqAddrW-1:0]     iq_addr;
+    logic [2:0]             offset;
+    logic [MaxM-1:0]        ant_mask;
+    logic [1:0][ShiftW-1:0] shift;
+    logic [BlockBeatsW-1:0] free_beats;
+    logic                   pair_last;
+  } read_t;
+
+  // Pair in progress and its shape
+  logic                          active_d;
+  logic                          active_q;
+  eq_pair_t                      pair_d;
+  eq_pair_t                      pair_q;
+  phase_e                        phase_d;
+  phase_e                        phase_q;
+  logic                          task_d;
+  logic                          task_q;
+  logic        [            1:0] lpair_d;
+  logic        [            1:0] lpair_q;
+  logic        [       SymW-1:0] sym_d;
+  logic        [       SymW-1:0] sym_q;
+  logic        [        ReW-1:0] re_d;
+  logic        [        ReW-1:0] re_q;
+  logic        [ SamplePosW-1:0] sample_pos_d;
+  logic        [ SamplePosW-1:0] sample_pos_q;
+  logic        [       MaxM-1:0] ant_mask_d;
+  logic        [       MaxM-1:0] ant_mask_q;
+  logic        [            1:0] lpair_last_d;
+  logic        [            1:0] lpair_last_q;
+  logic                          odd_layers_d;
+  logic                          odd_layers_q;
+  logic        [       SymW-1:0] sym_last_d;
+  logic        [       SymW-1:0] sym_last_q;
+  logic                          two_occ_d;
+  logic                          two_occ_q;
+  logic        [       SymW-1:0] split_d;
+  logic        [       SymW-1:0] split_q;
+  logic        [            3:0] pitch_d;
+  logic        [            3:0] pitch_q;
+  logic        [BlockBeatsW-1:0] block_beats_d;
+  logic        [BlockBeatsW-1:0] block_beats_q;
+
+  // IQ buffer pointers
+  logic        [    IqAddrW-1:0] wr_ptr_d;
+  logic        [    IqAddrW-1:0] wr_ptr_q;
+  logic        [    IqAddrW-1:0] block_base_d;
+  logic        [    IqAddrW-1:0] block_base_q;
+  logic        [   IqLevelW-1:0] avail_d;
+  logic        [   IqLevelW-1:0] avail_q;
+
+  // Pipeline
+  logic                          read_valid_d;
+  logic                          read_valid_q;
+  meta_t                         read_meta_d;
+  meta_t                         read_meta_q;
+  read_t                         read_ctl_d;
+  read_t                         read_ctl_q;
+  logic        [  MacStages-1:0] pipe_valid_d;
+  logic        [  MacStages-1:0] pipe_valid_q;
+  meta_t       [  MacStages-1:0] pipe_meta_d;
+  meta_t       [  MacStages-1:0] pipe_meta_q;
+  logic                          out_valid_d;
+  logic                          out_valid_q;
+  eq_item_t                      out_item_d;
+  eq_item_t                      out_item_q;
+  logic        [    CreditW-1:0] credit_d;
+  logic        [    CreditW-1:0] credit_q;
+  logic                          release_d;
+  logic                          release_q;
+  logic                          busy_d;
+  logic                          busy_q;
+
+  // Issue stage signals
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the shape fields of the job context are used
+  job_ctx_t                      ctx;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          advance;
+  logic                          accept;
+  logic                          issue;
+  logic                          can_issue;
+  logic                          lpair_done;
+  logic                          re_done;
+  logic                          sym_done;
+  logic                          task_done;
+  logic                          prb_done;
+  logic                          block_end;
+  logic                          block_free;
+  logic                          two_layers;
+  logic                          cur_task;
+  logic        [BlockBeatsW-1:0] beat_index;
+  logic                          beat_ready;
+  layer_info_t [            1:0] info;
+  meta_t                         issue_meta;
+  read_t                         issue_ctl;
+  cplx16_t     [            1:0] mac_x;
+  meta_t                         last_meta;
+
+  // Shape of the job of the offered pair
+  assign ctx = ctx_i[pair_i.pair.slot];
+
+  assign advance = !out_valid_q || item_ready_i;
+  assign pair_ready_o = !active_q;
+  assign accept = pair_valid_i && pair_ready_o;
+
+  // Position in the pair
+  assign lpair_done = (lpair_q == lpair_last_q);
+  assign re_done = (re_q == LastRe);
+  assign sym_done = (sym_q == sym_last_q);
+  assign task_done = task_q || !pair_q.pair.two_tasks;
+  assign prb_done = task_done || two_occ_q;
+  assign block_end = (phase_q == PHASE_SYMBOL) && lpair_done && re_done;
+
+  // A killed pair carries no IQ blocks, so it neither waits for nor frees beats
+  assign block_free = block_end && !pair_q.pair.killed;
+  assign two_layers = !lpair_done || !odd_layers_q;
+
+  // Occasion used by the current item
+  always_comb begin
+    if (phase_q == PHASE_SINR || !two_occ_q) begin
+      cur_task = task_q;
+    end else begin
+      cur_task = (sym_q >= split_q);
+    end
+  end
+
+  // Wait for the beat of the current RE
+  assign beat_index = sample_pos_q[SamplePosW-1:3];
+  assign beat_ready = (IqLevelW'(beat_index) < avail_q);
+
+  always_comb begin
+    can_issue = active_q;
+    if (phase_q == PHASE_SYMBOL && !beat_ready && !pair_q.pair.killed) begin
+      can_issue = 1'b0;
+    end
+  end
+
+  assign issue = can_issue && advance && !clear_i;
+
+  // Look up the per-layer values of the current layer pair
+  always_comb begin
+    for (int j = 0; j < 2; j++) begin
+      info[j] = fbuf_info_i[pair_q.bank][cur_task][{lpair_q, 1'(j)}];
+    end
+  end
+
+  // Build the item fields
+  always_comb begin
+    issue_meta            = '0;
+    issue_meta.slot       = pair_q.pair.slot;
+    issue_meta.prb        = pair_q.pair.prb + PrbW'(task_q && !two_occ_q);
+    issue_meta.occ        = two_occ_q && cur_task;
+    issue_meta.lpair      = lpair_q;
+    issue_meta.two_layers = two_layers;
+
+    if (phase_q == PHASE_SINR) begin
+      issue_meta.kind     = ITEM_SINR;
+      issue_meta.blk_last = lpair_done;
+      issue_meta.singular = fbuf_singular_i[pair_q.bank][task_q];
+      issue_meta.floored  = fbuf_floored_i[pair_q.bank][task_q];
+      if (!pair_q.pair.killed) begin
+        issue_meta.value[0] = WeightW'(info[0].report);
+        issue_meta.value[1] = two_layers ? WeightW'(info[1].report) : '0;
+      end
+    end else begin
+      issue_meta.kind     = ITEM_SYMBOL;
+      issue_meta.sym      = sym_q;
+      issue_meta.re       = re_q;
+      issue_meta.re_last  = lpair_done;
+      issue_meta.blk_last = block_end;
+      issue_meta.eoj      = block_end && sym_done && prb_done && pair_q.pair.eoj;
+      issue_meta.mac      = !pair_q.pair.killed;
+      if (!pair_q.pair.killed) begin
+        issue_meta.value[0] = info[0].weight;
+        issue_meta.value[1] = two_layers ? info[1].weight : '0;
+      end
+    end
+  end
+
+  // Address the filter rows, the RE's beat and the row exponents
+  always_comb begin
+    issue_ctl                    = '0;
+    issue_ctl.fbuf_addr.bank     = pair_q.bank;
+    issue_ctl.fbuf_addr.task_idx = cur_task;
+    issue_ctl.fbuf_addr.lpair    = lpair_q;
+    issue_ctl.iq_addr            = block_base_q + IqAddrW'(beat_index);
+    issue_ctl.offset             = sample_pos_q[2:0];
+    issue_ctl.ant_mask           = ant_mask_q;
+    issue_ctl.pair_last          = block_end && sym_done && prb_done;
+    issue_ctl.free_beats         = block_free ? block_beats_q : '0;
+    for (int j = 0; j < 2; j++) begin
+      logic signed [ExpW+1:0] shift;
+      shift = (ExpW + 2)'(ShiftBias) - (ExpW + 2)'(info[j].exp);
+      if (shift < 0) begin
+        issue_ctl.shift[j] = '0;
+      end else if (shift > (ExpW + 2)'(ShiftMax)) begin
+        issue_ctl.shift[j] = ShiftW'(ShiftMax);
+      end else begin
+        issue_ctl.shift[j] = shift[ShiftW-1:0];
+      end
+    end
+  end
+
+  // Step through SINR items, then symbols, REs and layer pairs
+  always_comb begin
+    active_d      = active_q;
+    pair_d        = pair_q;
+    phase_d       = phase_q;
+    task_d        = task_q;
+    lpair_d       = lpair_q;
+    sym_d         = sym_q;
+    re_d          = re_q;
+    sample_pos_d  = sample_pos_q;
+    ant_mask_d    = ant_mask_q;
+    lpair_last_d  = lpair_last_q;
+    odd_layers_d  = odd_layers_q;
+    sym_last_d    = sym_last_q;
+    two_occ_d     = two_occ_q;
+    split_d       = split_q;
+    pitch_d       = pitch_q;
+    block_beats_d = block_beats_q;
+
+    if (accept) begin
+      active_d     = 1'b1;
+      pair_d       = pair_i;
+      phase_d      = PHASE_SINR;
+      task_d       = 1'b0;
+      lpair_d      = '0;
+      sym_d        = '0;
+      re_d         = '0;
+      sample_pos_d = '0;
+      for (int m = 0; m < MaxM; m++) begin
+        ant_mask_d[m] = (m < 32'(ctx.m));
+      end
+      lpair_last_d = 2'((ctx.n - 1'b1) >> 1);
+      odd_layers_d = ctx.n[0];
+      sym_last_d   = ctx.s - 1'b1;
+      two_occ_d    = ctx.two_occ;
+      split_d      = ctx.split;
+
+      // Pad each RE to 1, 2, 4 or 8 samples
+      if (ctx.m <= 4'd1) begin
+        pitch_d       = 4'd1;
+        block_beats_d = 4'd2;
+      end else if (ctx.m <= 4'd2) begin
+        pitch_d       = 4'd2;
+        block_beats_d = 4'd3;
+      end else if (ctx.m <= 4'd4) begin
+        pitch_d       = 4'd4;
+        block_beats_d = 4'd6;
+      end else begin
+        pitch_d       = 4'd8;
+        block_beats_d = 4'd12;
+      end
+    end else if (issue) begin
+      if (!lpair_done) begin
+        lpair_d = lpair_q + 1'b1;
+      end else begin
+        lpair_d = '0;
+        if (phase_q == PHASE_SINR) begin
+          if (!task_done) begin
+            task_d = 1'b1;
+          end else begin
+            phase_d = PHASE_SYMBOL;
+            task_d  = 1'b0;
+          end
+        end else if (!re_done) begin
+          re_d         = re_q + 1'b1;
+          sample_pos_d = sample_pos_q + SamplePosW'(pitch_q);
+        end else begin
+          re_d         = '0;
+          sample_pos_d = '0;
+          if (!sym_done) begin
+            sym_d = sym_q + 1'b1;
+          end else begin
+            sym_d = '0;
+            if (!prb_done) begin
+              task_d = 1'b1;
+            end else begin
+              active_d = 1'b0;
+            end
+          end
+        end
+      end
+    end
+
+    if (clear_i) begin
+      active_d = 1'b0;
+    end
+  end
+
+  // Track IQ beats written and blocks finished
+  always_comb begin
+    wr_ptr_d     = wr_ptr_q;
+    block_base_d = block_base_q;
+    avail_d      = avail_q;
+
+    if (iq_beat_valid_i) begin
+      wr_ptr_d = wr_ptr_q + 1'b1;
+    end
+    if (issue && block_free) begin
+      block_base_d = block_base_q + IqAddrW'(block_beats_q);
+    end
+    avail_d = avail_q + IqLevelW'(iq_beat_valid_i)
+            - ((issue && block_free) ? IqLevelW'(block_beats_q) : '0);
+
+    if (clear_i) begin
+      wr_ptr_d     = '0;
+      block_base_d = '0;
+      avail_d      = '0;
+    end
+  end
+
+  // Advance the pipeline as a whole
+  always_comb begin
+    read_valid_d = read_valid_q;
+    read_meta_d  = read_meta_q;
+    read_ctl_d   = read_ctl_q;
+    pipe_valid_d = pipe_valid_q;
+    pipe_meta_d  = pipe_meta_q;
+    out_valid_d  = out_valid_q;
+    out_item_d   = out_item_q;
+
+    if (advance) begin
+      read_valid_d          = issue;
+      read_meta_d           = issue_meta;
+      read_ctl_d            = issue_ctl;
+      pipe_valid_d          = {pipe_valid_q[MacStages-2:0], read_valid_q};
+      pipe_meta_d           = {pipe_meta_q[MacStages-2:0], read_meta_q};
+      out_valid_d           = pipe_valid_q[MacStages-1];
+
+      out_item_d            = '0;
+      out_item_d.kind       = last_meta.kind;
+      out_item_d.slot       = last_meta.slot;
+      out_item_d.eoj        = last_meta.eoj;
+      out_item_d.blk_last   = last_meta.blk_last;
+      out_item_d.re_last    = last_meta.re_last;
+      out_item_d.prb        = last_meta.prb;
+      out_item_d.sym        = last_meta.sym;
+      out_item_d.occ        = last_meta.occ;
+      out_item_d.re         = last_meta.re;
+      out_item_d.lpair      = last_meta.lpair;
+      out_item_d.two_layers = last_meta.two_layers;
+      out_item_d.singular   = last_meta.singular;
+      out_item_d.floored    = last_meta.floored;
+      if (last_meta.kind == ITEM_SINR) begin
+        for (int j = 0; j < 2; j++) begin
+          out_item_d.report[j] = last_meta.value[j][ReportW-1:0];
+        end
+      end else begin
+        out_item_d.weight = last_meta.value;
+        if (last_meta.mac) begin
+          out_item_d.x[0] = mac_x[0];
+          out_item_d.x[1] = last_meta.two_layers ? mac_x[1] : '0;
+        end
+      end
+    end
+
+    if (clear_i) begin
+      read_valid_d = 1'b0;
+      pipe_valid_d = '0;
+      out_valid_d  = 1'b0;
+    end
+  end
+
+  assign last_meta = pipe_meta_q[MacStages-1];
+
+  // Free the beats and the bank once their last read is captured
+  always_comb begin
+    credit_d  = '0;
+    release_d = 1'b0;
+    if (advance && read_valid_q) begin
+      credit_d  = CreditW'(read_ctl_q.free_beats);
+      release_d = read_ctl_q.pair_last;
+    end
+    if (clear_i) begin
+      credit_d  = '0;
+      release_d = 1'b0;
+    end
+  end
+
+  assign busy_d = issue && (phase_q == PHASE_SYMBOL) && !pair_q.pair.killed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q     <= 1'b0;
+      phase_q      <= PHASE_SINR;
+      task_q       <= 1'b0;
+      lpair_q      <= '0;
+      sym_q        <= '0;
+      re_q         <= '0;
+      sample_pos_q <= '0;
+      wr_ptr_q     <= '0;
+      block_base_q <= '0;
+      avail_q      <= '0;
+      read_valid_q <= 1'b0;
+      pipe_valid_q <= '0;
+      out_valid_q  <= 1'b0;
+      credit_q     <= '0;
+      release_q    <= 1'b0;
+      busy_q       <= 1'b0;
+    end else begin
+      active_q     <= active_d;
+      phase_q      <= phase_d;
+      task_q       <= task_d;
+      lpair_q      <= lpair_d;
+      sym_q        <= sym_d;
+      re_q         <= re_d;
+      sample_pos_q <= sample_pos_d;
+      wr_ptr_q     <= wr_ptr_d;
+      block_base_q <= block_base_d;
+      avail_q      <= avail_d;
+      read_valid_q <= read_valid_d;
+      pipe_valid_q <= pipe_valid_d;
+      out_valid_q  <= out_valid_d;
+      credit_q     <= credit_d;
+      release_q    <= release_d;
+      busy_q       <= busy_d;
+    end
+  end
+
+  // Shape and item fields are only used under the valid bits above
+  always_ff @(posedge clk_i) begin
+    pair_q        <= pair_d;
+    ant_mask_q    <= ant_mask_d;
+    lpair_last_q  <= lpair_last_d;
+    odd_layers_q  <= odd_layers_d;
+    sym_last_q    <= sym_last_d;
+    two_occ_q     <= two_occ_d;
+    split_q       <= split_d;
+    pitch_q       <= pitch_d;
+    block_beats_q <= block_beats_d;
+    read_meta_q   <= read_meta_d;
+    read_ctl_q    <= read_ctl_d;
+    pipe_meta_q   <= pipe_meta_d;
+    out_item_q    <= out_item_d;
+  end
+
+  // Read the filter rows and the IQ beat, again while stalled, because the
+  // RAMs hold their read data for one cycle only
+  logic                iq_rd_en;
+  logic  [IqAddrW-1:0] iq_rd_addr;
+  beat_t               iq_rd_data;
+
+  always_comb begin
+    if (advance) begin
+      fbuf_rd_en_o   = issue && issue_meta.mac;
+      fbuf_rd_addr_o = issue_ctl.fbuf_addr;
+      iq_rd_addr     = issue_ctl.iq_addr;
+    end else begin
+      fbuf_rd_en_o   = read_valid_q && read_meta_q.mac;
+      fbuf_rd_addr_o = read_ctl_q.fbuf_addr;
+      iq_rd_addr     = read_ctl_q.iq_addr;
+    end
+  end
+
+  assign iq_rd_en = fbuf_rd_en_o;
+
+  oyx_ram_1r1w #(
+      .Depth (IqBufBeats),
+      .Width (AxiDataW),
+      .Slices(1)
+  ) u_iq_buf (
+      .clk_i  (clk_i),
+      .we_i   (iq_beat_valid_i),
+      .waddr_i(wr_ptr_q),
+      .wdata_i(iq_beat_i.data),
+      .re_i   (iq_rd_en),
+      .raddr_i(iq_rd_addr),
+      .rdata_o(iq_rd_data)
+  );
+
+  oyx_eq_mac #(
+      .ShiftW(ShiftW)
+  ) u_mac (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .en_i      (advance),
+      .coef_i    (fbuf_rd_data_i),
+      .beat_i    (iq_rd_data),
+      .offset_i  (read_ctl_q.offset),
+      .ant_mask_i(read_ctl_q.ant_mask),
+      .shift_i   (read_ctl_q.shift),
+      .x_o       (mac_x)
+  );
+
+  assign item_valid_o   = out_valid_q;
+  assign item_o         = out_item_q;
+  assign iq_credit_o    = credit_q;
+  assign bank_release_o = release_q;
+  assign busy_o         = busy_q;
+
+  // Count beats held in the buffer and pairs not yet released, for the
+  // checks only
+`ifndef SYNTHESIS
+  logic  [IqLevelW:0] held_q;
+  logic  [       1:0] open_pairs_q;
+  slot_t              beat_slot_q  [IqBufBeats];
+
+  always_ff @(posedge clk_i) begin
+    if (iq_beat_valid_i) begin
+      beat_slot_q[wr_ptr_q] <= iq_beat_i.slot;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q       <= '0;
+      open_pairs_q <= '0;
+    end else if (clear_i) begin
+      held_q       <= '0;
+      open_pairs_q <= '0;
+    end else begin
+      held_q       <= held_q + (IqLevelW + 1)'(iq_beat_valid_i) - (IqLevelW + 1)'(credit_d);
+      open_pairs_q <= open_pairs_q + 2'(accept) - 2'(release_q);
+    end
+  end
+`endif
+
+  // Handshake checks, relaxed by a clear
+  logic pair_stalled;
+  logic item_stalled;
+
+  assign pair_stalled = pair_valid_i && !pair_ready_o && !clear_i;
+  assign item_stalled = item_valid_o && !item_ready_i && !clear_i;
+
+  `OYX_ASSERT(PairHeld, pair_stalled |=> clear_i || (pair_valid_i && $stable(pair_i)))
+  `OYX_ASSERT(ItemHeld, item_stalled |=> clear_i || (item_valid_o && $stable(item_o)))
+  `OYX_ASSERT(IqBeatNotNoise, iq_beat_valid_i |-> !iq_beat_i.is_noise)
+  `OYX_ASSERT(IqBufferNotOverrun, 32'(held_q) <= IqBufBeats)
+  `OYX_ASSERT(AvailNotNegative, 32'(avail_q) <= IqBufBeats)
+  `OYX_ASSERT(BlockOfPairSlot,
+              (issue && block_free) |-> (beat_slot_q[block_base_q] == pair_q.pair.slot))
+  `OYX_ASSERT(ReleaseOnlyOpenPair, release_q |-> (open_pairs_q != '0))
+  `OYX_ASSERT(AtMostTwoBanks, 32'(open_pairs_q) <= NumBanks)
+  `OYX_ASSERT(PairShapeValid, accept |-> (ctx.n != '0) && (ctx.n <= ctx.m) && (ctx.s != '0))
+
+endmodule
