@@ -345,30 +345,54 @@ module oyx_top
   );
 
   // QR engine and filter formation share the lanes
-  oyx_qr_cluster u_qr (
-    .clk_i               (clk_i),
-    .rst_ni              (rst_n),
-    .clear_i             (soft_clear),
-    .ctx_i               (ctx),
-    .row_valid_i         (row_valid),
-    .row_i               (row),
-    .row_ready_o         (row_ready),
-    .qrd_rsq_req_valid_o (rsq_req_valid[RsqClientQrd]),
-    .qrd_rsq_req_o       (rsq_req[RsqClientQrd]),
-    .qrd_rsq_req_ready_i (rsq_req_ready[RsqClientQrd]),
-    .filt_rsq_req_valid_o(rsq_req_valid[RsqClientFilt]),
-    .filt_rsq_req_o      (rsq_req[RsqClientFilt]),
-    .filt_rsq_req_ready_i(rsq_req_ready[RsqClientFilt]),
-    .rsq_rsp_valid_i     (rsq_rsp_valid),
-    .rsq_rsp_i           (rsq_rsp),
-    .bank_valid_i        (qr_bank_valid),
-    .bank_i              (qr_bank),
-    .bank_ready_o        (qr_bank_ready),
-    .bank_done_o         (qr_bank_done),
-    .fbuf_wr_valid_o     (fbuf_wr_valid),
-    .fbuf_wr_o           (fbuf_wr),
-    .qrd_busy_o          (qrd_busy),
-    .filt_busy_o         (filt_busy)
+  logic                    qr_layer_valid;
+  oyx_qr_pkg::filt_layer_t qr_layer;
+  logic                    qr_layer_ready;
+  logic                    qr_beat_valid;
+  oyx_qr_pkg::filt_beat_t  qr_beat;
+
+  oyx_qrd u_qrd (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .clear_i        (soft_clear),
+    .ctx_i          (ctx),
+    .row_valid_i    (row_valid),
+    .row_i          (row),
+    .row_ready_o    (row_ready),
+    .rsq_req_valid_o(rsq_req_valid[RsqClientQrd]),
+    .rsq_req_o      (rsq_req[RsqClientQrd]),
+    .rsq_req_ready_i(rsq_req_ready[RsqClientQrd]),
+    .rsq_rsp_valid_i(rsq_rsp_valid),
+    .rsq_rsp_i      (rsq_rsp),
+    .layer_valid_o  (qr_layer_valid),
+    .layer_o        (qr_layer),
+    .layer_ready_i  (qr_layer_ready),
+    .beat_valid_o   (qr_beat_valid),
+    .beat_o         (qr_beat),
+    .busy_o         (qrd_busy)
+  );
+
+  oyx_filt u_filt (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_n),
+    .clear_i        (soft_clear),
+    .layer_valid_i  (qr_layer_valid),
+    .layer_i        (qr_layer),
+    .layer_ready_o  (qr_layer_ready),
+    .beat_valid_i   (qr_beat_valid),
+    .beat_i         (qr_beat),
+    .rsq_req_valid_o(rsq_req_valid[RsqClientFilt]),
+    .rsq_req_o      (rsq_req[RsqClientFilt]),
+    .rsq_req_ready_i(rsq_req_ready[RsqClientFilt]),
+    .rsq_rsp_valid_i(rsq_rsp_valid),
+    .rsq_rsp_i      (rsq_rsp),
+    .bank_valid_i   (qr_bank_valid),
+    .bank_i         (qr_bank),
+    .bank_ready_o   (qr_bank_ready),
+    .bank_done_o    (qr_bank_done),
+    .fbuf_wr_valid_o(fbuf_wr_valid),
+    .fbuf_wr_o      (fbuf_wr),
+    .busy_o         (filt_busy)
   );
 
   oyx_fbuf u_fbuf (

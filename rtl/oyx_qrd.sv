@@ -1,0 +1,280 @@
+// QR decomposition engine
+
+`include "oyx_assert.svh"
+
+module oyx_qrd
+  import oyx_pkg::*;
+  import oyx_qr_pkg::*;
+(
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       clear_i,
+    input  job_ctx_t    [NumSlots-1:0] ctx_i,
+    // Augmented rows
+    input  logic                       row_valid_i,
+    input  aug_row_t                   row_i,
+    output logic                       row_ready_o,
+    // Reciprocal unit
+    output logic                       rsq_req_valid_o,
+    output rsq_req_t                   rsq_req_o,
+    input  logic                       rsq_req_ready_i,
+    input  logic                       rsq_rsp_valid_i,
+    input  rsq_rsp_t                   rsq_rsp_i,
+    // Filter formation
+    output logic                       layer_valid_o,
+    output filt_layer_t                layer_o,
+    input  logic                       layer_ready_i,
+    output logic                       beat_valid_o,
+    output filt_beat_t                 beat_o,
+    output logic                       busy_o
+);
+
+  // Sequencer
+  logic                                     load_we;
+  logic        [StoreAddrW-1:0]             load_addr;
+  logic        [      MaxN-1:0]             load_cols;
+  logic                                     rd_en;
+  logic        [StoreAddrW-1:0]             rd_addr;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The write tracker needs only the op, context and row
+  lane_ctl_t                                ctl1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  lane_ctl_t                                ctl2;
+  lane_ctl_t                                ctl6;
+  lane_ctl_t                                ctl7;
+  logic        [        AW-1:0]             diag2;
+  logic        [    NumCtx-1:0]             coef_ready;
+  logic signed [    NumCtx-1:0][ShiftW-1:0] shift;
+  logic        [    NumCtx-1:0]             chain_singular;
+  logic        [    NumCtx-1:0]             ctx_start;
+  slot_t       [    NumCtx-1:0]             ctx_slot;
+
+  oyx_qrd_seq u_seq (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .clear_i      (clear_i),
+      .ctx_i        (ctx_i),
+      .row_valid_i  (row_valid_i),
+      .row_i        (row_i),
+      .row_ready_o  (row_ready_o),
+      .load_we_o    (load_we),
+      .load_addr_o  (load_addr),
+      .load_cols_o  (load_cols),
+      .rd_en_o      (rd_en),
+      .rd_addr_o    (rd_addr),
+      .ctl1_o       (ctl1),
+      .ctl2_o       (ctl2),
+      .ctl6_o       (ctl6),
+      .ctl7_o       (ctl7),
+      .diag2_o      (diag2),
+      .coef_ready_i (coef_ready),
+      .shift_i      (shift),
+      .singular_i   (chain_singular),
+      .start_o      (ctx_start),
+      .slot_o       (ctx_slot),
+      .layer_valid_o(layer_valid_o),
+      .layer_o      (layer_o),
+      .layer_ready_i(layer_ready_i),
+      .busy_o       (busy_o)
+  );
+
+  // Matrix store
+  cplx_a_t [      MaxN-1:0] wb_data;
+  cplx_a_t [      MaxN-1:0] store_wdata;
+  cplx_a_t [      MaxN-1:0] store_rdata;
+  logic                     wb_we;
+  logic    [StoreAddrW-1:0] store_waddr;
+
+  assign wb_we       = (ctl7.op == LANE_P2);
+  assign store_waddr = load_we ? load_addr : {ctl7.ctx, ctl7.row};
+  // Clear the columns beyond N of a new row
+  always_comb begin
+    store_wdata = wb_data;
+    if (load_we) begin
+      for (int j = 0; j < MaxN; j++) begin
+        store_wdata[j] = load_cols[j] ? row_i.row[j] : '0;
+      end
+    end
+  end
+
+  oyx_ram_1r1w #(
+      .Depth(StoreDepth),
+      .Width(StoreW)
+  ) u_store (
+      .clk_i  (clk_i),
+      .we_i   (load_we || wb_we),
+      .waddr_i(store_waddr),
+      .wdata_i(store_wdata),
+      .re_i   (rd_en),
+      .raddr_i(rd_addr),
+      .rdata_o(store_rdata)
+  );
+
+  // Register the row
+  cplx_a_t [MaxN-1:0] row_q;
+
+  always_ff @(posedge clk_i) begin
+    row_q <= store_rdata;
+  end
+
+  // Substitute the unstored identity row
+  cplx_a_t  [  MaxN-1:0]          own;
+  cplx_a_t                        pivot_entry;
+  cplx_op_t                       broadcast;
+  logic     [NumCtx-1:0][Y2W-1:0] y2;
+  logic     [NumCtx-1:0]          y2_valid;
+
+  always_comb begin
+    for (int j = 0; j < MaxN; j++) begin
+      own[j] = row_q[j];
+      if (ctl2.generated) begin
+        own[j] = '0;
+        if (LaneW'(j) == ctl2.pivot) begin
+          own[j].re = diag2;
+        end
+      end
+    end
+  end
+
+  assign pivot_entry = own[ctl2.pivot];
+
+  // Form the broadcast operand
+  always_comb begin
+    broadcast = '0;
+    unique case (ctl2.op)
+      LANE_P1: begin
+        broadcast.re = OperandW'(pivot_entry.re);
+        broadcast.im = -OperandW'(pivot_entry.im);
+      end
+      LANE_P2: begin
+        if (ctl2.shift >= 0) begin
+          broadcast.re = OperandW'(pivot_entry.re) <<< ctl2.shift;
+          broadcast.im = OperandW'(pivot_entry.im) <<< ctl2.shift;
+        end else begin
+          broadcast.re = (OperandW'(pivot_entry.re) + OperandW'(1)) >>> 1;
+          broadcast.im = (OperandW'(pivot_entry.im) + OperandW'(1)) >>> 1;
+        end
+      end
+      LANE_COEF: begin
+        broadcast.re = OperandW'(y2[ctl2.ctx]);
+      end
+      default: begin
+        broadcast = '0;
+      end
+    endcase
+  end
+
+  // Pivot chain
+  logic signed [  MaxN-1:0][AccumW-1:0] accum_re;
+  logic                                 capture_valid;
+  logic        [  CtxW-1:0]             capture_ctx;
+  logic        [ LaneW-1:0]             capture_pivot;
+  logic        [ShiftW-1:0]             capture_shift;
+  logic                                 capture_singular;
+  logic                                 y_valid;
+  logic        [  CtxW-1:0]             y_ctx;
+  logic        [ LaneW-1:0]             y_pivot;
+  logic        [  RsqW-1:0]             y;
+
+  oyx_qrd_chain u_chain (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .ctl7_i            (ctl7),
+      .accum_re_i        (accum_re),
+      .start_i           (ctx_start),
+      .slot_i            (ctx_slot),
+      .capture_valid_o   (capture_valid),
+      .capture_ctx_o     (capture_ctx),
+      .capture_pivot_o   (capture_pivot),
+      .capture_shift_o   (capture_shift),
+      .capture_singular_o(capture_singular),
+      .rsq_req_valid_o   (rsq_req_valid_o),
+      .rsq_req_o         (rsq_req_o),
+      .rsq_req_ready_i   (rsq_req_ready_i),
+      .rsq_rsp_valid_i   (rsq_rsp_valid_i),
+      .rsq_rsp_i         (rsq_rsp_i),
+      .y_valid_o         (y_valid),
+      .y_ctx_o           (y_ctx),
+      .y_pivot_o         (y_pivot),
+      .y_o               (y),
+      .coef_ready_o      (coef_ready),
+      .y2_valid_o        (y2_valid),
+      .y2_o              (y2),
+      .shift_o           (shift),
+      .singular_o        (chain_singular)
+  );
+
+  // Lanes
+  cplx_prod_t [MaxN-1:0] prod;
+
+  for (genvar j = 0; j < MaxN; j++) begin : gen_lane
+    oyx_qrd_lane #(
+        .Index(j)
+    ) u_lane (
+        .clk_i             (clk_i),
+        .rst_ni            (rst_ni),
+        .ctl2_i            (ctl2),
+        .own_i             (own[j]),
+        .broadcast_i       (broadcast),
+        .ctl6_i            (ctl6),
+        .capture_valid_i   (capture_valid),
+        .capture_ctx_i     (capture_ctx),
+        .capture_pivot_i   (capture_pivot),
+        .capture_shift_i   (capture_shift),
+        .capture_singular_i(capture_singular),
+        .singular_i        (chain_singular),
+        .y_valid_i         (y_valid),
+        .y_ctx_i           (y_ctx),
+        .y_pivot_i         (y_pivot),
+        .y_i               (y),
+        .accum_re_o        (accum_re[j]),
+        .prod_o            (prod[j]),
+        .wdata_o           (wb_data[j])
+    );
+  end
+
+  // Filter row products
+  assign beat_valid_o = (ctl6.op == LANE_HOLD) || (ctl6.op == LANE_STREAM);
+  assign beat_o.hold  = (ctl6.op == LANE_HOLD);
+  assign beat_o.last  = ctl6.last;
+  assign beat_o.index = ctl6.row[DimW-2:0];
+  assign beat_o.prod  = prod;
+
+  // Rows with a pass 2 write in flight, tracked apart from the sequencer
+  logic [StoreDepth-1:0] pending_d;
+  logic [StoreDepth-1:0] pending_q;
+
+  always_comb begin
+    pending_d = pending_q;
+    if (wb_we) begin
+      pending_d[{ctl7.ctx, ctl7.row}] = 1'b0;
+    end
+    if (ctl1.op == LANE_P2) begin
+      pending_d[{ctl1.ctx, ctl1.row}] = 1'b1;
+    end
+    if (clear_i) begin
+      pending_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_d;
+    end
+  end
+
+  logic row_stalled;
+
+  assign row_stalled = row_valid_i && !row_ready_o && !clear_i;
+
+  `OYX_ASSERT(
+      RowReadyBeforeRead,
+      rd_en |-> !(pending_q[rd_addr] || (ctl1.op == LANE_P2 && {ctl1.ctx, ctl1.row} == rd_addr)))
+  `OYX_ASSERT(RowHeld, row_stalled |=> (clear_i || (row_valid_i && $stable(row_i))))
+  `OYX_ASSERT(CoefAfterSquare, (ctl2.op == LANE_COEF) |-> y2_valid[ctl2.ctx])
+  `OYX_ASSERT(BeatsOnlyFromStoredRows, beat_valid_o |-> !ctl6.generated)
+
+endmodule

@@ -1,0 +1,267 @@
+// QR multiply lane
+
+`include "oyx_assert.svh"
+
+module oyx_qrd_lane
+  import oyx_pkg::*;
+  import oyx_qr_pkg::*;
+#(
+    parameter int unsigned Index = 0
+) (
+    input  logic                     clk_i,
+    input  logic                     rst_ni,
+    input  cplx_a_t                  own_i,
+    input  cplx_op_t                 broadcast_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Each stage reads only the fields it needs from the lane control
+    input  lane_ctl_t                ctl2_i,
+    input  lane_ctl_t                ctl6_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    // Projections scaled for the coefficient pass
+    input  logic                     capture_valid_i,
+    input  logic        [  CtxW-1:0] capture_ctx_i,
+    input  logic        [ LaneW-1:0] capture_pivot_i,
+    input  logic        [ShiftW-1:0] capture_shift_i,
+    input  logic                     capture_singular_i,
+    input  logic        [NumCtx-1:0] singular_i,
+    // Reciprocal square root of the pivot
+    input  logic                     y_valid_i,
+    input  logic        [  CtxW-1:0] y_ctx_i,
+    input  logic        [ LaneW-1:0] y_pivot_i,
+    input  logic        [  RsqW-1:0] y_i,
+    output logic signed [AccumW-1:0] accum_re_o,
+    output cplx_prod_t               prod_o,
+    output cplx_a_t                  wdata_o
+);
+
+  localparam int unsigned RoundShift = AFrac;
+  localparam int unsigned RoundW = ProductW - RoundShift;
+  localparam logic [LaneW-1:0] LaneIndex = LaneW'(Index);
+  localparam logic signed [AW-1:0] AMax = {1'b0, {(AW - 1) {1'b1}}};
+  localparam logic signed [AW-1:0] AMin = {1'b1, {(AW - 1) {1'b0}}};
+
+  // Lanes to the right of the pivot column
+  function automatic logic [MaxN-1:0] upper_mask(input logic [LaneW-1:0] pivot);
+    return {MaxN{1'b1}} << (int'(pivot) + 1);
+  endfunction
+
+  // Coefficient registers, one set per context
+  cplx_op_t [NumCtx-1:0] coef_d;
+  cplx_op_t [NumCtx-1:0] coef_q;
+
+  // Operand stage
+  cplx_op_t              own_op;
+  cplx_op_t              own_conj;
+  logic                  use_coef;
+  logic                  use_conj;
+  cplx_op_t              u_d;
+  cplx_op_t              u_q;
+  cplx_op_t              v_d;
+  cplx_op_t              v_q;
+  cplx_a_t               own3_q;
+  cplx_a_t               own4_q;
+  cplx_a_t               own5_q;
+  cplx_a_t               own6_q;
+
+  assign own_op.re = OperandW'(own_i.re);
+  assign own_op.im = OperandW'(own_i.im);
+  assign own_conj.re = own_op.re;
+  assign own_conj.im = -own_op.im;
+
+  assign use_coef = (ctl2_i.op == LANE_P2) || (ctl2_i.op == LANE_COEF) ||
+      (ctl2_i.op == LANE_STREAM);
+  assign use_conj = (ctl2_i.op == LANE_HOLD) || (ctl2_i.op == LANE_STREAM);
+
+  assign u_d = use_coef ? coef_q[ctl2_i.ctx] : own_op;
+  assign v_d = use_conj ? own_conj : broadcast_i;
+
+  always_ff @(posedge clk_i) begin
+    u_q    <= u_d;
+    v_q    <= v_d;
+    own3_q <= own_i;
+    own4_q <= own3_q;
+    own5_q <= own4_q;
+    own6_q <= own5_q;
+  end
+
+  // Real products over two stages
+  logic signed [ProductW-1:0] prod_rr;
+  logic signed [ProductW-1:0] prod_ii;
+  logic signed [ProductW-1:0] prod_ri;
+  logic signed [ProductW-1:0] prod_ir;
+
+  oyx_qrd_mul #(
+      .AW(OperandW),
+      .BW(OperandW)
+  ) u_mul_rr (
+      .clk_i(clk_i),
+      .a_i  (u_q.re),
+      .b_i  (v_q.re),
+      .p_o  (prod_rr)
+  );
+
+  oyx_qrd_mul #(
+      .AW(OperandW),
+      .BW(OperandW)
+  ) u_mul_ii (
+      .clk_i(clk_i),
+      .a_i  (u_q.im),
+      .b_i  (v_q.im),
+      .p_o  (prod_ii)
+  );
+
+  oyx_qrd_mul #(
+      .AW(OperandW),
+      .BW(OperandW)
+  ) u_mul_ri (
+      .clk_i(clk_i),
+      .a_i  (u_q.re),
+      .b_i  (v_q.im),
+      .p_o  (prod_ri)
+  );
+
+  oyx_qrd_mul #(
+      .AW(OperandW),
+      .BW(OperandW)
+  ) u_mul_ir (
+      .clk_i(clk_i),
+      .a_i  (u_q.im),
+      .b_i  (v_q.re),
+      .p_o  (prod_ir)
+  );
+
+  // Complex sums
+  cplx_prod_t prod_d;
+  cplx_prod_t prod_q;
+
+  assign prod_d.re = prod_rr - prod_ii;
+  assign prod_d.im = prod_ri + prod_ir;
+
+  always_ff @(posedge clk_i) begin
+    prod_q <= prod_d;
+  end
+
+  assign prod_o = prod_q;
+
+  // Update stage
+  logic signed [RoundW-1:0] round_re;
+  logic signed [RoundW-1:0] round_im;
+  logic signed [RoundW:0] diff_re;
+  logic signed [RoundW:0] diff_im;
+  logic [MaxN-1:0] update_upper;
+  logic is_upper;
+  logic is_pivot;
+  cplx_acc_t accum_d;
+  cplx_acc_t accum_q;
+  cplx_a_t wdata_d;
+  cplx_a_t wdata_q;
+
+  assign round_re = RoundW'((prod_q.re + (ProductW'(1) <<< (RoundShift - 1))) >>> RoundShift);
+  assign round_im = RoundW'((prod_q.im + (ProductW'(1) <<< (RoundShift - 1))) >>> RoundShift);
+  assign diff_re = (RoundW + 1)'(own6_q.re) - (RoundW + 1)'(round_re);
+  assign diff_im = (RoundW + 1)'(own6_q.im) - (RoundW + 1)'(round_im);
+  assign update_upper = upper_mask(ctl6_i.pivot);
+  assign is_upper = update_upper[Index];
+  assign is_pivot = LaneIndex == ctl6_i.pivot;
+
+  function automatic logic signed [AW-1:0] sat_a(input logic signed [RoundW:0] value);
+    if (value > (RoundW + 1)'(AMax)) begin
+      return AMax;
+    end
+    if (value < (RoundW + 1)'(AMin)) begin
+      return AMin;
+    end
+    return AW'(value);
+  endfunction
+
+  // Accumulate pass 1 and write back pass 2
+  always_comb begin
+    accum_d = accum_q;
+    wdata_d = own6_q;
+
+    if (ctl6_i.op == LANE_P1) begin
+      if (ctl6_i.first) begin
+        accum_d.re = AccumW'(prod_q.re);
+        accum_d.im = AccumW'(prod_q.im);
+      end else begin
+        accum_d.re = accum_q.re + AccumW'(prod_q.re);
+        accum_d.im = accum_q.im + AccumW'(prod_q.im);
+      end
+    end
+
+    if (ctl6_i.op == LANE_P2) begin
+      if (is_pivot) begin
+        wdata_d.re = sat_a((RoundW + 1)'(round_re));
+        wdata_d.im = sat_a((RoundW + 1)'(round_im));
+      end else if (is_upper) begin
+        wdata_d.re = sat_a(diff_re);
+        wdata_d.im = sat_a(diff_im);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    accum_q <= accum_d;
+    wdata_q <= wdata_d;
+  end
+
+  assign accum_re_o = accum_q.re;
+  assign wdata_o    = wdata_q;
+
+  // Load the coefficient registers
+  logic [MaxN-1:0] capture_upper;
+  logic signed [AccumW-1:0] capture_re;
+  logic signed [AccumW-1:0] capture_im;
+
+  assign capture_upper = upper_mask(capture_pivot_i);
+  assign capture_re = (accum_q.re + (AccumW'(1) <<< (capture_shift_i - 1))) >>> capture_shift_i;
+  assign capture_im = (accum_q.im + (AccumW'(1) <<< (capture_shift_i - 1))) >>> capture_shift_i;
+
+  always_comb begin
+    coef_d = coef_q;
+    for (int c = 0; c < NumCtx; c++) begin
+      if (capture_valid_i && capture_ctx_i == CtxW'(c) && capture_upper[Index]) begin
+        coef_d[c].re = OperandW'(capture_re);
+        coef_d[c].im = OperandW'(capture_im);
+      end
+      if (y_valid_i && y_ctx_i == CtxW'(c) && LaneIndex == y_pivot_i) begin
+        coef_d[c].re = OperandW'(y_i);
+        coef_d[c].im = '0;
+      end
+      if (ctl6_i.op == LANE_COEF && ctl6_i.ctx == CtxW'(c) && is_upper) begin
+        coef_d[c].re = OperandW'(round_re);
+        coef_d[c].im = OperandW'(round_im);
+      end
+      if (ctl2_i.op == LANE_HOLD && ctl2_i.ctx == CtxW'(c)) begin
+        coef_d[c] = own_op;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    coef_q <= coef_d;
+  end
+
+  // Coefficients and projections of a regular context fit the operand width
+`ifndef SYNTHESIS
+  logic coef_fits;
+  logic capture_fits;
+
+  assign coef_fits = (round_re >= -(RoundW'(1) <<< (OperandW - 1))) &&
+      (round_re < (RoundW'(1) <<< (OperandW - 1))) &&
+      (round_im >= -(RoundW'(1) <<< (OperandW - 1))) &&
+      (round_im < (RoundW'(1) <<< (OperandW - 1)));
+  assign capture_fits = (capture_re >= -(AccumW'(1) <<< (OperandW - 1))) &&
+      (capture_re < (AccumW'(1) <<< (OperandW - 1))) &&
+      (capture_im >= -(AccumW'(1) <<< (OperandW - 1))) &&
+      (capture_im < (AccumW'(1) <<< (OperandW - 1)));
+
+  `OYX_ASSERT(CoefFits,
+              (ctl6_i.op == LANE_COEF && is_upper && !singular_i[ctl6_i.ctx]) |-> coef_fits)
+  `OYX_ASSERT(CaptureFits,
+              (capture_valid_i && capture_upper[Index] && !capture_singular_i) |-> capture_fits)
+  `OYX_ASSERT(CaptureShiftInRange,
+              capture_valid_i |-> (capture_shift_i >= 6'd5 && capture_shift_i <= 6'd23))
+`endif
+
+endmodule
