@@ -245,16 +245,18 @@ STATUS
      - Description
    * - 0
      - BUSY
-     - At least one started job has not posted its record
+     - JOBS_ACTIVE is not zero
    * - 1
      - SOFT_RESET_ACTIVE
      - A soft reset has been requested and the clear has not finished
    * - 12:8
      - DESC_LEVEL
      - Descriptors pushed and not yet started (0 to 16)
-   * - 18:16
+   * - 20:16
      - JOBS_ACTIVE
-     - Started jobs without a posted record (0 to 4)
+     - Descriptors taken from the queue whose record has not been posted (0 to
+       16). These are the started jobs, at most four, and the invalid or
+       flushed descriptors that wait behind them for their turn to post.
    * - 28:24
      - CMPL_LEVEL
      - Records posted and not yet popped (0 to 16)
@@ -306,8 +308,10 @@ Descriptors
 -----------
 
 A descriptor is 16 words. You write it into DESC0 to DESC15 in any order and
-then write any value to DESC_PUSH. Words that are not written keep the value
-of the previous descriptor written to that window, so write all 16.
+then write any value to DESC_PUSH. The window is the free entry of the
+descriptor queue RAM, not a set of registers, so a word that has not been
+written since the previous push is undefined. Write all 16 words for every
+descriptor.
 
 .. list-table::
    :header-rows: 1

@@ -1,0 +1,96 @@
+# Top-level testbench
+
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+
+ROOT := $(abspath ../..)
+BUILD ?= $(ROOT)/build/tb
+JOBS ?= 2
+TRACE ?= 0
+VERILATOR ?= verilator
+CXX ?= g++
+PYTHON ?= python3
+
+TB_DIR := $(ROOT)/dv/tb
+MODEL_DIR := $(ROOT)/dv/model
+TB_SRCS := $(addprefix $(TB_DIR)/,main.cpp env.cpp axi_slave.cpp stimulus.cpp tests.cpp)
+TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/oyx_model.h $(ROOT)/sw/oyx_regs.h
+MODEL_SRCS := $(MODEL_DIR)/oyx_model.cpp
+SIM_F := $(ROOT)/rtl/oyx_sim.f
+RTL_SRCS := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh $(ROOT)/rtl/*.f $(ROOT)/rtl/macros/*.sv)
+
+RTL_BIN := $(BUILD)/rtl/oyx_tb
+MODEL_BIN := $(BUILD)/model/oyx_tb_model
+CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw
+
+# Lint is a separate target, so warnings do not stop a test build
+VFLAGS := --cc --exe --build -j $(JOBS) --top-module oyx_top -f rtl/oyx_sim.f \
+  --assert --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+  --Mdir $(BUILD)/rtl -o oyx_tb -O3 \
+  -CFLAGS "-std=c++17 -O2 -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw" \
+  -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O1"
+ifeq ($(TRACE),1)
+VFLAGS += --trace-fst
+endif
+
+# Every run starts from random initial state
+RUN_ARGS := +verilator+rand+reset+2
+
+TEST ?=
+ARGS ?=
+GROUPS ?=
+TESTS_FILE := $(TB_DIR)/tests.txt
+SELFTEST_FILE := $(TB_DIR)/selftest.txt
+LOGS := $(BUILD)/logs
+
+.PHONY: build model run run-model test test-group selftest perf list clean
+
+build: $(RTL_BIN)
+
+$(RTL_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS) | $(SIM_F)
+	@echo "tb: verilating rtl/oyx_sim.f with the harness"
+	@mkdir -p $(BUILD)/rtl
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(TB_SRCS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS)
+
+$(SIM_F):
+	@echo "tb: FAIL, rtl/oyx_sim.f is missing" >&2
+	@exit 1
+
+model: $(MODEL_BIN)
+
+$(MODEL_BIN): $(TB_SRCS) $(TB_HDRS) $(TB_DIR)/model_dut.cpp $(MODEL_SRCS)
+	@mkdir -p $(dir $@)
+	$(CXX) $(CXXFLAGS) -o $@ $(TB_SRCS) $(TB_DIR)/model_dut.cpp $(MODEL_SRCS)
+
+# One test on the RTL: make run TEST=name ARGS="+seed=1"
+run:
+	@test -n "$(TEST)" || { echo "tb: FAIL, set TEST" >&2; exit 1; }
+	@test -x $(RTL_BIN) || { echo "tb: FAIL, $(RTL_BIN) is not built" >&2; exit 1; }
+	$(RTL_BIN) +test=$(TEST) $(ARGS) $(RUN_ARGS)
+
+# One test on the model stand-in
+run-model: model
+	@test -n "$(TEST)" || { echo "tb: FAIL, set TEST" >&2; exit 1; }
+	$(MODEL_BIN) +test=$(TEST) $(ARGS)
+
+# Every test of the listed groups on the RTL
+test: build
+	$(PYTHON) $(TB_DIR)/run_tests.py --bin $(RTL_BIN) --list $(TESTS_FILE) --logs $(LOGS) \
+	  --groups "$(GROUPS)" -- $(RUN_ARGS)
+
+# Every test except perf on the model stand-in, then the planted faults
+selftest: model
+	$(PYTHON) $(TB_DIR)/run_tests.py --bin $(MODEL_BIN) --list $(TESTS_FILE) \
+	  --logs $(BUILD)/model/logs --groups "regs top corner wide recovery"
+	$(PYTHON) $(TB_DIR)/run_tests.py --bin $(MODEL_BIN) --list $(SELFTEST_FILE) \
+	  --logs $(BUILD)/model/logs --expect-fail
+
+perf: build
+	$(PYTHON) $(TB_DIR)/run_tests.py --bin $(RTL_BIN) --list $(TESTS_FILE) --logs $(LOGS) \
+	  --groups perf -- $(RUN_ARGS)
+
+list:
+	@sed -e 's/#.*//' -e '/^[[:space:]]*$$/d' $(TESTS_FILE)
+
+clean:
+	rm -rf $(BUILD)

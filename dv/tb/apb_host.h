@@ -1,0 +1,107 @@
+// APB4 host driver
+
+#pragma once
+
+#include <cstdint>
+
+#include "log.h"
+#include "pins.h"
+#include "rng.h"
+
+namespace tb {
+
+class ApbHost {
+ public:
+  ApbHost(Rng& rng, Log& log) : rng_(rng), log_(log) {}
+
+  // PSTRB and PPROT are ignored by the block, so they are random by default
+  bool random_side_fields = true;
+
+  void start(bool write, uint16_t addr, uint32_t data) {
+    write_ = write;
+    addr_ = addr;
+    data_ = data;
+    strb_ = random_side_fields ? static_cast<uint8_t>(rng_.below(16)) : 0xF;
+    prot_ = random_side_fields ? static_cast<uint8_t>(rng_.below(8)) : 0;
+    state_ = State::kSetup;
+    waited_ = 0;
+  }
+
+  bool busy() const { return state_ == State::kSetup || state_ == State::kAccess; }
+  bool in_access() const { return state_ == State::kAccess; }
+  uint32_t rdata() const { return rdata_; }
+  bool slverr() const { return slverr_; }
+  int waited() const { return waited_; }
+  void abandon() { state_ = State::kIdle; }
+
+  // Hold an access phase open with no transfer in progress, to probe PREADY in reset
+  void hold_access(uint16_t addr) {
+    start(false, addr, 0);
+    state_ = State::kAccess;
+    holding_ = true;
+  }
+
+  void release() {
+    holding_ = false;
+    state_ = State::kIdle;
+  }
+
+  void drive(Pins& pins) {
+    if (state_ == State::kIdle || state_ == State::kDone) {
+      pins.psel = 0;
+      pins.penable = 0;
+      pins.pwrite = static_cast<uint8_t>(rng_.below(2));
+      pins.paddr = static_cast<uint16_t>(rng_.below(4096));
+      pins.pwdata = rng_.u32();
+      return;
+    }
+    pins.psel = 1;
+    pins.penable = state_ == State::kAccess ? 1 : 0;
+    pins.pwrite = write_ ? 1 : 0;
+    pins.paddr = addr_;
+    pins.pwdata = write_ ? data_ : rng_.u32();
+    pins.pstrb = strb_;
+    pins.pprot = prot_;
+  }
+
+  void sample(const Pins& pins, bool in_reset) {
+    if (in_reset && pins.pready) {
+      log_.error("PREADY high while the block is in reset");
+    }
+    if (state_ == State::kSetup) {
+      state_ = State::kAccess;
+      return;
+    }
+    if (state_ != State::kAccess || holding_) {
+      return;
+    }
+    if (pins.pready) {
+      rdata_ = pins.prdata;
+      slverr_ = pins.pslverr != 0;
+      state_ = State::kDone;
+      return;
+    }
+    if (!in_reset && waited_ == 0) {
+      log_.error(fmt("APB %s 0x%03x got a wait state", write_ ? "write" : "read", addr_));
+    }
+    ++waited_;
+  }
+
+ private:
+  enum class State { kIdle, kSetup, kAccess, kDone };
+
+  Rng& rng_;
+  Log& log_;
+  State state_ = State::kIdle;
+  bool holding_ = false;
+  bool write_ = false;
+  uint16_t addr_ = 0;
+  uint32_t data_ = 0;
+  uint8_t strb_ = 0xF;
+  uint8_t prot_ = 0;
+  uint32_t rdata_ = 0;
+  bool slverr_ = false;
+  int waited_ = 0;
+};
+
+}  // namespace tb

@@ -1,0 +1,323 @@
+// AXI4 slave memory model
+
+#include "axi_slave.h"
+
+#include <cstring>
+
+namespace tb {
+
+void AxiSlave::reset() {
+  for (auto& queue : read_queues_) {
+    queue.clear();
+  }
+  reads_outstanding_ = 0;
+  r_active_ = false;
+  writes_.clear();
+  early_beats_.clear();
+  b_active_ = false;
+  ar_waiting_ = false;
+  aw_waiting_ = false;
+  w_waiting_ = false;
+  arready_ = 0;
+  awready_ = 0;
+  wready_ = 0;
+}
+
+uint8_t AxiSlave::read_resp(uint32_t addr) const {
+  for (const ErrorRange& range : errors_) {
+    if (range.reads && addr + kBeatBytes - 1 >= range.low && addr <= range.high) {
+      return range.resp;
+    }
+  }
+  return kRespOkay;
+}
+
+uint8_t AxiSlave::write_resp(const WriteBurst& burst) const {
+  for (const ErrorRange& range : errors_) {
+    if (!range.writes) {
+      continue;
+    }
+    for (int beat = 0; beat <= burst.len; ++beat) {
+      const uint32_t addr = beat_addr(burst.addr, beat);
+      if (addr + kBeatBytes - 1 >= range.low && addr <= range.high) {
+        return range.resp;
+      }
+    }
+  }
+  return kRespOkay;
+}
+
+void AxiSlave::drive(Pins& pins, uint64_t cycle) {
+  // Choose ready gaps for this cycle
+  arready_ = rng_.chance(profile.arready_gap) ? 0 : 1;
+  awready_ = rng_.chance(profile.awready_gap) ? 0 : 1;
+  wready_ = rng_.chance(profile.wready_gap) ? 0 : 1;
+  pins.arready = arready_;
+  pins.awready = awready_;
+  pins.wready = wready_;
+
+  // Pick the next read beat among the IDs whose head burst is due
+  if (!r_active_ && !rng_.chance(profile.rvalid_gap)) {
+    uint8_t due[16];
+    int count = 0;
+    for (int id = 0; id < 16; ++id) {
+      if (!read_queues_[id].empty() && read_queues_[id].front().ready_at <= cycle) {
+        due[count++] = static_cast<uint8_t>(id);
+      }
+    }
+    if (count > 0) {
+      const uint8_t id = due[rng_.below(count)];
+      const ReadBurst& burst = read_queues_[id].front();
+      const uint32_t addr = beat_addr(burst.addr, burst.next_beat);
+      for (int word = 0; word < kBeatWords; ++word) {
+        r_data_[word] = memory_.read32(addr + 4 * word);
+      }
+      r_id_ = id;
+      r_resp_ = read_resp(addr);
+      r_last_ = burst.next_beat == burst.len ? 1 : 0;
+      r_active_ = true;
+    }
+  }
+  pins.rvalid = r_active_ ? 1 : 0;
+  pins.rid = r_id_;
+  pins.rresp = r_resp_;
+  pins.rlast = r_last_;
+  std::memcpy(pins.rdata, r_data_, sizeof r_data_);
+
+  // Write responses leave in AW order
+  if (!b_active_ && !writes_.empty()) {
+    const WriteBurst& head = writes_.front();
+    if (static_cast<int>(head.beats.size()) == head.len + 1 && head.resp_at <= cycle) {
+      b_active_ = true;
+    }
+  }
+  pins.bvalid = b_active_ ? 1 : 0;
+  pins.bid = b_active_ ? writes_.front().id : 0;
+  pins.bresp = b_active_ ? writes_.front().resp : 0;
+}
+
+void AxiSlave::check_address(const char* channel, const AddrSnapshot& request, bool is_read) {
+  if (request.size != 5) {
+    log_.error(fmt("%s size %u, expected 5", channel, request.size));
+  }
+  if (request.burst != 1) {
+    log_.error(fmt("%s burst type %u, expected INCR", channel, request.burst));
+  }
+  if (request.lock != 0 || request.cache != 3 || request.prot != 0 || request.qos != 0) {
+    log_.error(fmt("%s lock %u cache %u prot %u qos %u, expected 0, 3, 0, 0", channel,
+                   request.lock, request.cache, request.prot, request.qos));
+  }
+  const uint32_t last = beat_addr(request.addr, request.len);
+  if ((last / kPageBytes) != (request.addr / kPageBytes)) {
+    log_.error(fmt("%s burst at 0x%08x len %u crosses a 4 KB boundary", channel, request.addr,
+                   request.len));
+  }
+  if (is_read && request.id != kArIdHn && request.id != kArIdIq) {
+    log_.error(fmt("ARID %u at 0x%08x, expected 0 or 1", request.id, request.addr));
+  }
+  if (!is_read && request.id != 0) {
+    log_.error(fmt("AWID %u at 0x%08x, expected 0", request.id, request.addr));
+  }
+}
+
+void AxiSlave::accept_read(const AddrSnapshot& request, uint64_t cycle) {
+  check_address("AR", request, true);
+  if (check_reads) {
+    for (int beat = 0; beat <= request.len; ++beat) {
+      const uint32_t addr = beat_addr(request.addr, beat);
+      if (allowed_[request.id & 1].count(addr / kBeatBytes) == 0) {
+        log_.error(fmt("AR ID %u burst at 0x%08x len %u reads beat 0x%08x outside every queued "
+                       "job's %s items",
+                       request.id, request.addr, request.len, addr,
+                       request.id == kArIdIq ? "IQ" : "H and noise"));
+        break;
+      }
+    }
+  }
+  ++reads_outstanding_;
+  ++stats.read_bursts;
+  if (reads_outstanding_ > stats.max_reads_outstanding) {
+    stats.max_reads_outstanding = reads_outstanding_;
+  }
+  if (reads_outstanding_ > kMaxReadsOutstanding) {
+    log_.error(fmt("%d read bursts outstanding, limit %d", reads_outstanding_,
+                   kMaxReadsOutstanding));
+  }
+  const int wait = latency(profile.read_latency_min, profile.read_latency_max);
+  read_queues_[request.id & 15].push_back(
+      ReadBurst{request.id, request.addr, request.len, 0, cycle + static_cast<uint64_t>(wait), false});
+}
+
+void AxiSlave::attach_beat(WriteBurst& burst, const WriteBeat& beat, uint64_t cycle) {
+  const int index = static_cast<int>(burst.beats.size());
+  const bool expect_last = index == burst.len;
+  if (beat.last != expect_last) {
+    log_.error(fmt("W beat %d of burst at 0x%08x len %u has WLAST %d", index, burst.addr,
+                   burst.len, beat.last ? 1 : 0));
+  }
+  if (index == 0) {
+    const uint32_t below = (1u << (burst.addr % kBeatBytes)) - 1u;
+    if ((beat.strb & below) != 0) {
+      log_.error(fmt("first W beat of burst at 0x%08x strobes bytes below the address (0x%08x)",
+                     burst.addr, beat.strb));
+    }
+  }
+  burst.beats.push_back(beat);
+  if (index == burst.len) {
+    burst.resp = write_resp(burst);
+    burst.resp_at =
+        cycle + static_cast<uint64_t>(latency(profile.write_latency_min, profile.write_latency_max));
+  }
+}
+
+void AxiSlave::accept_write(const AddrSnapshot& request, uint64_t cycle) {
+  check_address("AW", request, false);
+  WriteBurst burst{request.id, request.addr, request.len, {}, 0, kRespOkay};
+  ++stats.write_bursts;
+  writes_.push_back(burst);
+  const int outstanding = static_cast<int>(writes_.size());
+  if (outstanding > stats.max_writes_outstanding) {
+    stats.max_writes_outstanding = outstanding;
+  }
+  if (outstanding > kMaxWritesOutstanding) {
+    log_.error(fmt("%d write bursts outstanding, limit %d", outstanding, kMaxWritesOutstanding));
+  }
+  while (!early_beats_.empty() &&
+         static_cast<int>(writes_.back().beats.size()) <= writes_.back().len) {
+    attach_beat(writes_.back(), early_beats_.front(), cycle);
+    early_beats_.pop_front();
+  }
+}
+
+void AxiSlave::commit(const WriteBurst& burst) {
+  if (burst.resp != kRespOkay) {
+    return;
+  }
+  for (int beat = 0; beat <= burst.len; ++beat) {
+    const uint32_t addr = beat_addr(burst.addr, beat);
+    const WriteBeat& data = burst.beats[beat];
+    for (int byte = 0; byte < kBeatBytes; ++byte) {
+      if ((data.strb >> byte) & 1u) {
+        memory_.write8(addr + byte, data.data[byte]);
+        ++stats.committed_bytes;
+        if (on_commit) {
+          on_commit(addr + byte, data.data[byte]);
+        }
+      }
+    }
+  }
+}
+
+void AxiSlave::sample(const Pins& pins, uint64_t cycle, bool in_reset) {
+  // Nothing may move while the block is in reset
+  if (in_reset) {
+    if (pins.arvalid || pins.awvalid || pins.wvalid || pins.rready || pins.bready) {
+      log_.error(fmt("AXI output high in reset: arvalid %u awvalid %u wvalid %u rready %u "
+                     "bready %u",
+                     pins.arvalid, pins.awvalid, pins.wvalid, pins.rready, pins.bready));
+    }
+    ar_waiting_ = false;
+    aw_waiting_ = false;
+    w_waiting_ = false;
+    cycles_out_of_reset_ = 0;
+    return;
+  }
+  if ((!pins.rready || !pins.bready) && !reported_ready_low_ &&
+      cycles_out_of_reset_ >= ready_grace) {
+    reported_ready_low_ = true;
+    log_.error(fmt("rready %u bready %u in cycle %d after reset, both must be high", pins.rready,
+                   pins.bready, cycles_out_of_reset_));
+  }
+  ++cycles_out_of_reset_;
+
+  // Read address
+  const AddrSnapshot ar{pins.arid,    pins.arlen,  pins.arsize, pins.arburst, pins.arlock,
+                        pins.arcache, pins.arprot, pins.arqos,  pins.araddr};
+  if (ar_waiting_ && (!pins.arvalid || std::memcmp(&ar, &ar_held_, sizeof ar) != 0)) {
+    log_.error(fmt("AR changed while waiting for ARREADY (held 0x%08x, now valid %u 0x%08x)",
+                   ar_held_.addr, pins.arvalid, pins.araddr));
+  }
+  if (pins.arvalid && arready_) {
+    accept_read(ar, cycle);
+  }
+  ar_waiting_ = pins.arvalid && !arready_;
+  ar_held_ = ar;
+
+  // Write address
+  const AddrSnapshot aw{pins.awid,    pins.awlen,  pins.awsize, pins.awburst, pins.awlock,
+                        pins.awcache, pins.awprot, pins.awqos,  pins.awaddr};
+  if (aw_waiting_ && (!pins.awvalid || std::memcmp(&aw, &aw_held_, sizeof aw) != 0)) {
+    log_.error(fmt("AW changed while waiting for AWREADY (held 0x%08x, now valid %u 0x%08x)",
+                   aw_held_.addr, pins.awvalid, pins.awaddr));
+  }
+  if (pins.awvalid && awready_) {
+    accept_write(aw, cycle);
+  }
+  aw_waiting_ = pins.awvalid && !awready_;
+  aw_held_ = aw;
+
+  // Write data
+  DataSnapshot w{};
+  std::memcpy(w.data, pins.wdata, sizeof w.data);
+  w.strb = pins.wstrb;
+  w.last = pins.wlast;
+  const bool w_same = std::memcmp(w.data, w_held_.data, sizeof w.data) == 0 &&
+                      w.strb == w_held_.strb && w.last == w_held_.last;
+  if (w_waiting_ && (!pins.wvalid || !w_same)) {
+    log_.error("W changed while waiting for WREADY");
+  }
+  if (pins.wvalid && wready_) {
+    WriteBeat beat{};
+    std::memcpy(beat.data.data(), pins.wdata, kBeatBytes);
+    beat.strb = pins.wstrb;
+    beat.last = pins.wlast != 0;
+    ++stats.write_beats;
+    WriteBurst* target = nullptr;
+    for (WriteBurst& burst : writes_) {
+      if (static_cast<int>(burst.beats.size()) <= burst.len) {
+        target = &burst;
+        break;
+      }
+    }
+    if (target != nullptr && early_beats_.empty()) {
+      attach_beat(*target, beat, cycle);
+    } else {
+      early_beats_.push_back(beat);
+      if (early_beats_.size() > 256) {
+        log_.error("more than 256 W beats ahead of their AW");
+        early_beats_.clear();
+      }
+    }
+  }
+  w_waiting_ = pins.wvalid && !wready_;
+  w_held_ = w;
+
+  // Read data
+  if (r_active_ && pins.rready) {
+    ReadBurst& burst = read_queues_[r_id_].front();
+    ++stats.read_beats;
+    if (r_resp_ != kRespOkay && !burst.failed) {
+      burst.failed = true;
+      error_events.push_back(ErrorEvent{true, burst.addr, r_resp_, cycle});
+    }
+    ++burst.next_beat;
+    if (burst.next_beat > burst.len) {
+      read_queues_[r_id_].pop_front();
+      --reads_outstanding_;
+    }
+    r_active_ = false;
+  }
+
+  // Write response
+  if (b_active_ && pins.bready) {
+    if (writes_.front().resp != kRespOkay) {
+      error_events.push_back(
+          ErrorEvent{false, writes_.front().addr, writes_.front().resp, cycle});
+    }
+    commit(writes_.front());
+    writes_.pop_front();
+    b_active_ = false;
+  }
+}
+
+}  // namespace tb

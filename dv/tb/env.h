@@ -1,0 +1,198 @@
+// Top-level test environment and scoreboard
+
+#pragma once
+
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <memory>
+#include <string>
+#include <utility>
+#include <vector>
+
+#include "apb_host.h"
+#include "axi_slave.h"
+#include "log.h"
+#include "memory.h"
+#include "oyx_model.h"
+#include "oyx_regs.h"
+#include "pins.h"
+#include "rng.h"
+#include "stimulus.h"
+
+namespace tb {
+
+// Register map from the software header
+constexpr uint16_t kRegId = OYX_REG_ID;
+constexpr uint16_t kRegVersion = OYX_REG_VERSION;
+constexpr uint16_t kRegCtrl = OYX_REG_CTRL;
+constexpr uint16_t kRegStatus = OYX_REG_STATUS;
+constexpr uint16_t kRegIrqStatus = OYX_REG_IRQ_STATUS;
+constexpr uint16_t kRegIrqEnable = OYX_REG_IRQ_ENABLE;
+constexpr uint16_t kRegEntries = OYX_REG_ENTRIES;
+constexpr uint16_t kRegPerfCycles = OYX_REG_PERF_CYCLES;
+constexpr uint16_t kRegPerfQrBusy = OYX_REG_PERF_QR_BUSY;
+constexpr uint16_t kRegPerfEqBusy = OYX_REG_PERF_EQ_BUSY;
+constexpr uint16_t kRegDescBase = OYX_REG_DESC_BASE;
+constexpr uint16_t kRegDescPush = OYX_REG_DESC_PUSH;
+constexpr uint16_t kRegCmplBase = OYX_REG_CMPL_BASE;
+constexpr uint16_t kRegCmplPop = OYX_REG_CMPL_POP;
+
+constexpr uint32_t kIdValue = OYX_ID_VALUE;
+constexpr uint32_t kVersionValue = OYX_VERSION_VALUE;
+
+constexpr uint32_t kCtrlEnable = OYX_CTRL_ENABLE;
+constexpr uint32_t kCtrlAbort = OYX_CTRL_ABORT;
+constexpr uint32_t kCtrlFlush = OYX_CTRL_FLUSH;
+constexpr uint32_t kCtrlSoftReset = OYX_CTRL_SOFT_RESET;
+constexpr uint32_t kCtrlPerfClear = OYX_CTRL_PERF_CLEAR;
+
+constexpr uint32_t kIrqDone = OYX_IRQ_DONE;
+constexpr uint32_t kIrqError = OYX_IRQ_ERROR;
+constexpr uint32_t kIrqOverflow = OYX_IRQ_OVERFLOW;
+constexpr uint32_t kIrqSoftResetDone = OYX_IRQ_SOFT_RESET_DONE;
+
+constexpr int kQueueEntries = OYX_QUEUE_DEPTH;
+
+inline int status_busy(uint32_t status) { return status & OYX_STATUS_BUSY; }
+inline int status_desc_level(uint32_t status) {
+  return static_cast<int>(OYX_FIELD_GET(OYX_STATUS_DESC_LEVEL, status));
+}
+inline int status_jobs_active(uint32_t status) {
+  return static_cast<int>(OYX_FIELD_GET(OYX_STATUS_JOBS_ACTIVE, status));
+}
+inline int status_cmpl_level(uint32_t status) {
+  return static_cast<int>(OYX_FIELD_GET(OYX_STATUS_CMPL_LEVEL, status));
+}
+
+// Thrown to end a test early, after the reason has been logged
+struct TestAbort {};
+
+struct EnvOptions {
+  uint64_t seed = 1;
+  std::string test_name;
+  DutOptions dut;
+  uint64_t cycle_limit = 2000000;
+  uint64_t print_pins = 0;
+  bool strict_levels = false;
+};
+
+// One descriptor and what the scoreboard expects of it
+struct Job {
+  JobSpec spec;
+  uint32_t words[kDescWords] = {};
+  bool valid = false;
+  oyx::Record expected{};
+  int expected_status = 0;
+  std::vector<std::pair<uint32_t, uint8_t>> bytes;
+  JobTruth truth;
+  bool pushed = false;
+  uint64_t push_cycle = 0;
+  bool popped = false;
+  bool undefined_output = false;
+  // FAIL_ADDR of an AXI error is taken from the first error response in the job's window
+  bool fail_addr_from_bus = false;
+  uint32_t record[8] = {};
+  uint64_t pop_cycle = 0;
+};
+
+class Env {
+ public:
+  explicit Env(const EnvOptions& options);
+
+  Log log;
+  Rng rng;
+  Rng bus_rng;
+  Memory memory;
+  AxiSlave axi;
+  ApbHost apb;
+  Pins pins;
+  std::vector<Job> jobs;
+
+  uint64_t cycle() const { return cycle_; }
+  const EnvOptions& options() const { return options_; }
+  const char* dut_kind() const { return dut_->kind(); }
+
+  // Clock and reset
+  void tick();
+  void run(uint64_t cycles);
+  void set_reset(bool asserted);
+  bool in_reset() const { return !rst_n_ || edges_since_release_ < 2; }
+  void reset(int cycles = 5);
+
+  // Require DESC_LEVEL + JOBS_ACTIVE + CMPL_LEVEL to account for every
+  // descriptor due; other tests only check that the sum never exceeds it
+  bool strict_levels = false;
+
+  // Called once on every rising edge of irq_o
+  std::function<void()> on_irq_rise;
+
+  // Register access; an unexpected PSLVERR is an error unless slverr is given
+  uint32_t read(uint16_t addr, bool* slverr = nullptr);
+  void write(uint16_t addr, uint32_t data, bool* slverr = nullptr);
+  void expect_reg(uint16_t addr, uint32_t expected, const std::string& what,
+                  uint32_t mask = 0xFFFFFFFF);
+
+  // Jobs: add writes the inputs and runs the model; push hands the descriptor over
+  int add_job(JobSpec spec, bool write_inputs = true);
+  bool push(int job, bool expect_accept = true, bool write_window = true);
+  int submit(const JobSpec& spec) {
+    const int job = add_job(spec);
+    push(job);
+    return job;
+  }
+  uint32_t window(int slot) const { return 0x10000000u + static_cast<uint32_t>(slot) * 0x1000000u; }
+  uint32_t next_window() { return window(windows_used_++); }
+
+  // Read STATUS and check the memory of every job whose record became visible
+  int observe();
+  // Read, compare and pop the oldest record
+  void pop_record();
+  // observe(), then pop a record if one is there
+  bool poll();
+  // Observe until at least level records are visible, popping none
+  void wait_level(int level, uint64_t timeout, const std::string& what);
+  // Drop every job still due, after a reset has lost them
+  void forget_pending();
+  // STATUS and bus state for a watchdog message
+  std::string state();
+  void wait_all(uint64_t timeout, const std::string& what);
+  int pending() const { return static_cast<int>(order_.size()); }
+
+  // Expect a job to be killed with a status; its LLR and SINR bytes become undefined
+  void expect_killed(int job, int status) {
+    jobs[job].expected_status = status;
+    jobs[job].undefined_output = true;
+    jobs[job].fail_addr_from_bus =
+        status == oyx::kStatusAxiReadError || status == oyx::kStatusAxiWriteError;
+  }
+
+  // Check bytes of one job against memory now; returns the number of mismatches
+  int check_job_memory(int job, const std::string& when);
+
+  // Final memory, bus and status checks
+  void finish();
+
+  // Decoder summary of every OK job
+  void report_decode();
+
+ private:
+  void compare_record(Job& job, const uint32_t words[8]);
+  std::string locate(uint32_t addr) const;
+
+  EnvOptions options_;
+  std::unique_ptr<Dut> dut_;
+  uint64_t cycle_ = 0;
+  bool powered_ = false;
+  bool rst_n_ = false;
+  int edges_since_release_ = 0;
+  uint8_t irq_last_ = 0;
+  int windows_used_ = 0;
+  uint16_t next_tag_ = 0;
+  std::deque<int> order_;
+  int visible_ = 0;
+  uint64_t last_progress_ = 0;
+  PageMap<uint8_t> written_;
+};
+
+}  // namespace tb

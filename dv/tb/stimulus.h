@@ -1,0 +1,108 @@
+// Jobs, memory layouts, estimator and decoder models
+
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "memory.h"
+#include "rng.h"
+
+namespace tb {
+
+constexpr int kNumPrb = 273;
+constexpr int kRePerPrb = 12;
+constexpr int kDescWords = 16;
+
+enum class Channel {
+  kRayleigh,
+  kCorrelated,
+  kZeroColumn,
+  kEqualColumns,
+  kTinyColumn,
+  kZeroH,
+};
+
+struct JobSpec {
+  uint16_t tag = 0;
+  bool irq = false;
+  int m = 2;
+  int n = 2;
+  int qm = 2;
+  int s = 14;
+  bool two_occ = false;
+  int split = 0;
+  int prb_start = 0;
+  int prb_count = 1;
+
+  // Estimator settings
+  Channel channel = Channel::kRayleigh;
+  double snr_db = 20.0;
+  int level_shift = 0;
+  bool zero_noise = false;
+
+  // Layout
+  uint32_t h_base = 0;
+  uint32_t h_prb_stride = 0;
+  uint32_t h_occ_stride = 0;
+  uint32_t noise_base = 0;
+  uint32_t noise_prb_stride = 0;
+  uint32_t iq_base = 0;
+  uint32_t iq_sym_stride = 0;
+  uint32_t iq_prb_stride = 0;
+  uint32_t llr_base = 0;
+  uint32_t llr_sym_stride = 0;
+  uint32_t llr_prb_stride = 0;
+  uint32_t sinr_base = 0;
+  uint32_t sinr_prb_stride = 0;
+
+  // Bits forced into the encoded words, and whole words replaced, for
+  // reserved-bit and invalid-descriptor cases
+  uint32_t word_or[kDescWords] = {};
+  int raw_word = -1;
+  uint32_t raw_value = 0;
+
+  std::string describe() const;
+};
+
+void encode(const JobSpec& spec, uint32_t words[kDescWords]);
+JobSpec decode_words(const uint32_t words[kDescWords]);
+
+int iq_pitch(int m);
+int llr_block_bytes(const JobSpec& spec);
+
+// Layout choices for place()
+enum class LlrLayout { kRandom, kPackedSymbolMajor, kPackedPrbMajor, kGaps };
+
+// Give the job random bases and strides inside a 16 MB window
+void place(JobSpec& spec, uint32_t window, Rng& rng, LlrLayout llr_layout = LlrLayout::kRandom);
+
+// Draw a random valid shape
+void random_shape(JobSpec& spec, Rng& rng, const std::vector<std::pair<int, int>>& shapes);
+
+// Every beat a valid job may read, with the ARID of its stream
+void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t)>& visit);
+
+// What the estimator sent, for the decoder
+struct JobTruth {
+  std::vector<uint8_t> bits;
+};
+
+// Writes H, noise and IQ of a job from a random channel
+JobTruth estimate(Memory& memory, const JobSpec& spec, Rng& rng);
+
+struct DecodeSummary {
+  uint64_t bits = 0;
+  uint64_t sign_errors = 0;
+  uint64_t zeros = 0;
+  double mean_report_db = 0.0;
+  int dead_reports = 0;
+  int reports = 0;
+};
+
+// Reads LLRs and SINR reports back and compares LLR signs with the sent bits
+DecodeSummary decode(const Memory& memory, const JobSpec& spec, const JobTruth& truth);
+
+}  // namespace tb

@@ -1,0 +1,960 @@
+// Top-level tests
+
+#include "tests.h"
+
+#include <algorithm>
+
+namespace tb {
+
+std::vector<TestCase>& test_registry() {
+  static std::vector<TestCase> registry;
+  return registry;
+}
+
+namespace {
+
+constexpr uint64_t kJobTimeout = 400000;
+
+JobSpec shape(int m, int n, int qm, int s, int prb_start, int prb_count, int split = 0) {
+  JobSpec spec;
+  spec.m = m;
+  spec.n = n;
+  spec.qm = qm;
+  spec.s = s;
+  spec.two_occ = split > 0;
+  spec.split = split;
+  spec.prb_start = prb_start;
+  spec.prb_count = prb_count;
+  return spec;
+}
+
+// Place, submit and check a list of jobs back to back, keeping the queue topped up
+void run_jobs(Env& env, std::vector<JobSpec> specs, const std::string& what) {
+  env.write(kRegCtrl, kCtrlEnable);
+  for (JobSpec& spec : specs) {
+    if (spec.h_base == 0) {
+      place(spec, env.next_window(), env.rng);
+    }
+    while (env.pending() >= kQueueEntries - 1) {
+      env.poll();
+    }
+    const int job = env.add_job(spec);
+    env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
+    env.push(job);
+  }
+  env.wait_all(kJobTimeout * specs.size(), what);
+  env.report_decode();
+}
+
+void run_job(Env& env, const JobSpec& spec, const std::string& what) {
+  run_jobs(env, {spec}, what);
+}
+
+void expect_irq(Env& env, int level, int cycles, const std::string& what) {
+  for (int cycle = 0; cycle < cycles; ++cycle) {
+    if (env.pins.irq != level) {
+      env.log.error(fmt("%s: irq_o is %d, expected %d", what.c_str(), env.pins.irq, level));
+      return;
+    }
+    env.tick();
+  }
+}
+
+bool mapped(uint16_t word) {
+  return (word <= 0x028 && word != 0x01C) || (word >= 0x040 && word <= 0x080) ||
+         (word >= 0x0C0 && word <= 0x0E0);
+}
+
+void check_reset_values(Env& env, const std::string& when) {
+  env.expect_reg(kRegId, kIdValue, when + ", ID");
+  env.expect_reg(kRegVersion, kVersionValue, when + ", VERSION");
+  env.expect_reg(kRegCtrl, 0, when + ", CTRL");
+  env.expect_reg(kRegStatus, 0, when + ", STATUS");
+  env.expect_reg(kRegIrqStatus, 0, when + ", IRQ_STATUS");
+  env.expect_reg(kRegIrqEnable, 0, when + ", IRQ_ENABLE");
+  env.expect_reg(kRegEntries, 0, when + ", ENTRIES");
+  env.expect_reg(kRegPerfCycles, 0, when + ", PERF_CYCLES");
+  env.expect_reg(kRegPerfQrBusy, 0, when + ", PERF_QR_BUSY");
+  env.expect_reg(kRegPerfEqBusy, 0, when + ", PERF_EQ_BUSY");
+  for (int word = 0; word < 8; ++word) {
+    env.expect_reg(static_cast<uint16_t>(kRegCmplBase + 4 * word), 0,
+                   when + fmt(", CMPL%d of an empty queue", word));
+  }
+}
+
+// A small valid job for register tests
+JobSpec tiny_job(Env& env, bool irq) {
+  JobSpec spec = shape(2, 2, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
+  spec.irq = irq;
+  place(spec, env.next_window(), env.rng);
+  return spec;
+}
+
+// An invalid job: PRB_COUNT of zero
+JobSpec invalid_job(Env& env) {
+  JobSpec spec = shape(2, 2, 2, 1, 0, 0);
+  place(spec, env.next_window(), env.rng);
+  return spec;
+}
+
+}  // namespace
+
+// Register tests
+
+TB_TEST(reg_id_version, 20000) {
+  env.log.info("reading ID and VERSION");
+  env.expect_reg(kRegId, kIdValue, "ID");
+  env.expect_reg(kRegVersion, kVersionValue, "VERSION");
+  env.log.info("checking that address bits 1:0 are ignored");
+  for (uint16_t low = 1; low < 4; ++low) {
+    env.expect_reg(low, kIdValue, fmt("ID at 0x%03x", low));
+    env.expect_reg(static_cast<uint16_t>(kRegVersion + low), kVersionValue,
+                   fmt("VERSION at 0x%03x", kRegVersion + low));
+  }
+  env.log.info("writing the read-only identifiers");
+  env.write(kRegId, 0x12345678);
+  env.write(kRegVersion, 0x9ABCDEF0);
+  env.expect_reg(kRegId, kIdValue, "ID after a write");
+  env.expect_reg(kRegVersion, kVersionValue, "VERSION after a write");
+}
+
+TB_TEST(reg_reset_values, 20000) {
+  env.log.info("checking reset values");
+  check_reset_values(env, "after reset");
+
+  env.log.info("reading write-only locations");
+  for (int word = 0; word < kDescWords; ++word) {
+    env.expect_reg(static_cast<uint16_t>(kRegDescBase + 4 * word), 0, fmt("DESC%d read", word));
+  }
+  env.expect_reg(kRegDescPush, 0, "DESC_PUSH read");
+  env.expect_reg(kRegCmplPop, 0, "CMPL_POP read");
+
+  env.log.info("writing read-only registers");
+  for (const uint16_t addr : {kRegStatus, kRegEntries, kRegPerfCycles, kRegPerfQrBusy,
+                              kRegPerfEqBusy}) {
+    env.write(addr, env.rng.u32());
+  }
+  for (int word = 0; word < 8; ++word) {
+    env.write(static_cast<uint16_t>(kRegCmplBase + 4 * word), env.rng.u32());
+  }
+  check_reset_values(env, "after writes to read-only registers");
+
+  env.log.info("checking CTRL fields");
+  env.write(kRegCtrl, 0xFFFFFFE1);
+  env.expect_reg(kRegCtrl, kCtrlEnable, "CTRL with reserved bits written");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlAbort | kCtrlFlush | kCtrlPerfClear);
+  env.expect_reg(kRegCtrl, kCtrlEnable, "CTRL command bits read as zero");
+  env.write(kRegCtrl, 0);
+  env.expect_reg(kRegCtrl, 0, "CTRL cleared");
+  env.expect_reg(kRegStatus, 0, "STATUS after commands on an empty block");
+  env.expect_reg(kRegIrqStatus, 0, "IRQ_STATUS after commands on an empty block");
+
+  env.log.info("checking IRQ_ENABLE");
+  env.write(kRegIrqEnable, 0xFFFFFFFF);
+  env.expect_reg(kRegIrqEnable, 0xF, "IRQ_ENABLE all set", 0xF);
+  env.write(kRegIrqEnable, 0xA);
+  env.expect_reg(kRegIrqEnable, 0xA, "IRQ_ENABLE 0xA", 0xF);
+  env.write(kRegIrqEnable, 0);
+  env.expect_reg(kRegIrqEnable, 0, "IRQ_ENABLE cleared", 0xF);
+  if (env.pins.irq != 0) {
+    env.log.error("irq_o high with IRQ_STATUS zero");
+  }
+}
+
+TB_TEST(reg_unmapped, 60000) {
+  env.write(kRegIrqEnable, 0x5);
+  env.write(kRegCtrl, kCtrlEnable);
+  env.log.info("reading and writing every unmapped word");
+  int count = 0;
+  for (uint16_t word = 0; word < 0x1000; word += 4) {
+    if (mapped(word)) {
+      continue;
+    }
+    const uint16_t addr = static_cast<uint16_t>(word | env.rng.below(4));
+    bool slverr = false;
+    env.read(addr, &slverr);
+    if (!slverr) {
+      env.log.error(fmt("read of unmapped 0x%03x got no PSLVERR", addr));
+    }
+    env.write(addr, env.rng.u32(), &slverr);
+    if (!slverr) {
+      env.log.error(fmt("write of unmapped 0x%03x got no PSLVERR", addr));
+    }
+    ++count;
+  }
+  env.log.info(fmt("%d unmapped words checked", count));
+  env.expect_reg(kRegCtrl, kCtrlEnable, "CTRL after unmapped accesses");
+  env.expect_reg(kRegIrqEnable, 0x5, "IRQ_ENABLE after unmapped accesses", 0xF);
+  env.expect_reg(kRegIrqStatus, 0, "IRQ_STATUS after unmapped accesses");
+  env.expect_reg(kRegStatus, 0, "STATUS after unmapped accesses");
+  env.expect_reg(kRegEntries, 0, "ENTRIES after unmapped accesses");
+}
+
+TB_TEST(reg_pop_empty, 400000) {
+  env.log.info("popping an empty completion queue");
+  bool slverr = false;
+  env.write(kRegCmplPop, env.rng.u32(), &slverr);
+  if (!slverr) {
+    env.log.error("pop of an empty queue got no PSLVERR");
+  }
+  env.expect_reg(kRegStatus, 0, "STATUS after a refused pop");
+  env.expect_reg(kRegEntries, 0, "ENTRIES after a refused pop");
+  env.expect_reg(kRegIrqStatus, 0, "IRQ_STATUS after a refused pop");
+
+  env.log.info("running one job, then popping past its record");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.submit(tiny_job(env, false));
+  env.wait_level(1, kJobTimeout, "one job");
+  env.expect_reg(kRegEntries, 1, "ENTRIES with one record");
+  env.pop_record();
+  env.expect_reg(kRegEntries, 0, "ENTRIES after the pop");
+  env.write(kRegCmplPop, env.rng.u32(), &slverr);
+  if (!slverr) {
+    env.log.error("second pop got no PSLVERR");
+  }
+  env.expect_reg(kRegStatus, 0, "STATUS after the second pop");
+}
+
+TB_TEST(reg_overflow, 2000000) {
+  env.log.info("filling the queue with 16 descriptors while disabled");
+  std::vector<int> queued;
+  for (int entry = 0; entry < kQueueEntries; ++entry) {
+    JobSpec spec = shape(entry % 2 ? 1 : 2, 1, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
+    place(spec, env.next_window(), env.rng);
+    const int job = env.add_job(spec);
+    env.push(job);
+    queued.push_back(job);
+  }
+  env.expect_reg(kRegEntries, 16, "ENTRIES with 16 queued");
+  env.expect_reg(kRegStatus, 16u << 8, "STATUS with 16 queued");
+
+  env.log.info("writing the window while full, then pushing");
+  for (int word = 0; word < kDescWords; ++word) {
+    env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.rng.u32());
+  }
+  bool slverr = false;
+  env.write(kRegDescPush, 0, &slverr);
+  if (!slverr) {
+    env.log.error("push with 16 entries got no PSLVERR");
+  }
+  env.expect_reg(kRegIrqStatus, kIrqOverflow, "IRQ_STATUS after a refused push");
+  env.expect_reg(kRegEntries, 16, "ENTRIES after a refused push");
+  env.write(kRegIrqStatus, kIrqOverflow);
+  env.expect_reg(kRegIrqStatus, 0, "IRQ_STATUS after clearing OVERFLOW");
+
+  env.log.info("running the 16 jobs and keeping their records");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_level(kQueueEntries, kJobTimeout * 4, "16 jobs");
+  env.expect_reg(kRegEntries, 16, "ENTRIES with 16 records");
+  env.expect_reg(kRegStatus, 16u << 24, "STATUS with 16 records");
+  env.write(kRegDescPush, 0, &slverr);
+  if (!slverr) {
+    env.log.error("push with 16 unpopped records got no PSLVERR");
+  }
+  env.expect_reg(kRegIrqStatus, kIrqOverflow, "IRQ_STATUS after the second refused push");
+
+  env.log.info("popping one record and pushing a new descriptor");
+  env.pop_record();
+  env.submit(tiny_job(env, false));
+  env.wait_all(kJobTimeout, "jobs after the overflow");
+  env.expect_reg(kRegEntries, 0, "ENTRIES at the end");
+}
+
+TB_TEST(reg_window_keep, 2000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  env.log.info("pushing a descriptor, then pushing again with only the tag rewritten");
+  JobSpec spec = tiny_job(env, false);
+  const int first = env.add_job(spec);
+  env.push(first);
+  env.wait_all(kJobTimeout, "first job");
+  JobSpec retagged = env.jobs[first].spec;
+  retagged.tag = static_cast<uint16_t>(retagged.tag ^ 0x5A5A);
+  const int second = env.add_job(retagged, false);
+  env.write(kRegDescBase, env.jobs[second].words[0]);
+  env.push(second, true, false);
+  env.wait_all(kJobTimeout, "retagged job");
+
+  env.log.info("filling the queue while disabled; window writes while full are ignored");
+  env.write(kRegCtrl, 0);
+  int last = -1;
+  for (int entry = 0; entry < kQueueEntries; ++entry) {
+    last = env.add_job(tiny_job(env, false));
+    env.push(last);
+  }
+  for (int word = 0; word < kDescWords; ++word) {
+    env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.rng.u32());
+  }
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_level(1, kJobTimeout, "first of 16 jobs");
+  env.pop_record();
+  env.log.info("pushing the window as it was when the queue became full");
+  const int repeat = env.add_job(env.jobs[last].spec, false);
+  env.push(repeat, true, false);
+  env.wait_all(kJobTimeout * 4, "repeated job");
+}
+
+TB_TEST(reg_irq, 2000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+
+  env.log.info("job with IRQ set, interrupt disabled");
+  env.submit(tiny_job(env, true));
+  env.wait_level(1, kJobTimeout, "IRQ job");
+  env.expect_reg(kRegIrqStatus, kIrqDone, "IRQ_STATUS after an IRQ job");
+  expect_irq(env, 0, 4, "DONE set and disabled");
+
+  env.log.info("enabling DONE");
+  env.write(kRegIrqEnable, kIrqDone);
+  expect_irq(env, 0, 2, "access cycle and first cycle after enabling DONE");
+  expect_irq(env, 1, 20, "DONE enabled");
+
+  env.log.info("writing zero to IRQ_STATUS and popping the record");
+  env.write(kRegIrqStatus, 0);
+  env.pop_record();
+  env.expect_reg(kRegIrqStatus, kIrqDone, "IRQ_STATUS after W0 and a pop");
+  expect_irq(env, 1, 4, "DONE still set");
+
+  env.log.info("clearing DONE");
+  env.write(kRegIrqStatus, kIrqDone);
+  expect_irq(env, 1, 2, "access cycle and first cycle after clearing DONE");
+  expect_irq(env, 0, 4, "DONE cleared");
+  env.expect_reg(kRegIrqStatus, 0, "IRQ_STATUS after clearing DONE");
+
+  env.log.info("job without IRQ");
+  env.submit(tiny_job(env, false));
+  env.wait_all(kJobTimeout, "job without IRQ");
+  env.expect_reg(kRegIrqStatus, 0, "IRQ_STATUS after an OK job without IRQ");
+  expect_irq(env, 0, 4, "OK job without IRQ");
+
+  env.log.info("invalid descriptor sets DONE and ERROR");
+  env.submit(invalid_job(env));
+  env.wait_level(1, kJobTimeout, "invalid job");
+  env.expect_reg(kRegIrqStatus, kIrqDone | kIrqError, "IRQ_STATUS after an invalid job");
+  env.run(2);
+  expect_irq(env, 1, 4, "DONE and ERROR set, DONE enabled");
+  env.write(kRegIrqEnable, kIrqError);
+  env.run(2);
+  expect_irq(env, 1, 4, "ERROR enabled");
+  env.write(kRegIrqEnable, 0);
+  env.run(2);
+  expect_irq(env, 0, 4, "all disabled");
+  env.write(kRegIrqStatus, kIrqError);
+  env.expect_reg(kRegIrqStatus, kIrqDone, "IRQ_STATUS after clearing ERROR");
+  env.write(kRegIrqEnable, kIrqError);
+  env.run(2);
+  expect_irq(env, 0, 4, "ERROR enabled and clear");
+  env.write(kRegIrqStatus, 0xF);
+  env.expect_reg(kRegIrqStatus, 0, "IRQ_STATUS cleared");
+  env.pop_record();
+
+  env.log.info("OVERFLOW through irq_o");
+  env.write(kRegIrqEnable, kIrqOverflow);
+  env.write(kRegCtrl, 0);
+  for (int entry = 0; entry < kQueueEntries; ++entry) {
+    env.submit(invalid_job(env));
+  }
+  bool slverr = false;
+  env.write(kRegDescPush, 0, &slverr);
+  if (!slverr) {
+    env.log.error("push with 16 entries got no PSLVERR");
+  }
+  env.run(2);
+  expect_irq(env, 1, 4, "OVERFLOW enabled");
+  env.write(kRegIrqStatus, kIrqOverflow);
+  env.run(2);
+  expect_irq(env, 0, 4, "OVERFLOW cleared");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_all(kJobTimeout, "16 invalid jobs");
+}
+
+TB_TEST(reg_reset_first_cycle, 400000) {
+  env.axi.ready_grace = 1;
+  env.log.info("changing state, then resetting with an access phase held open");
+  env.write(kRegIrqEnable, 0xF);
+  env.write(kRegCtrl, kCtrlEnable);
+  env.submit(invalid_job(env));
+  env.wait_level(1, kJobTimeout, "invalid job");
+  env.set_reset(true);
+  env.apb.hold_access(kRegId);
+  env.run(6);
+  env.apb.release();
+  env.set_reset(false);
+  while (env.in_reset()) {
+    env.tick();
+  }
+  env.forget_pending();
+
+  env.log.info("reading ID in the first cycle after reset");
+  env.expect_reg(kRegId, kIdValue, "ID in the first cycle after reset");
+  check_reset_values(env, "after a reset with state");
+
+  env.log.info("writing in the first cycle after a second reset");
+  env.set_reset(true);
+  env.run(3);
+  env.set_reset(false);
+  while (env.in_reset()) {
+    env.tick();
+  }
+  env.write(kRegIrqEnable, 0x3);
+  env.expect_reg(kRegIrqEnable, 0x3, "IRQ_ENABLE written in the first cycle", 0xF);
+
+  env.log.info("running a job after the resets");
+  run_job(env, tiny_job(env, false), "job after reset");
+}
+
+TB_TEST(status_levels, 2000000) {
+  env.strict_levels = true;
+  env.log.info("valid and invalid descriptors; STATUS levels must add up to ENTRIES");
+  std::vector<JobSpec> specs;
+  for (int count = 0; count < 14; ++count) {
+    if (count % 3 == 1) {
+      specs.push_back(invalid_job(env));
+    } else {
+      JobSpec spec = shape(2, 2, 2, 2, static_cast<int>(env.rng.below(kNumPrb - 3)), 3);
+      place(spec, env.next_window(), env.rng);
+      specs.push_back(spec);
+    }
+  }
+  run_jobs(env, specs, "status levels");
+}
+
+TB_TEST(reg_perf_counters, 600000) {
+  env.log.info("running a job and reading the counters");
+  JobSpec spec = shape(2, 2, 4, 12, 40, 6);
+  run_job(env, spec, "perf job");
+  const uint32_t cycles = env.read(kRegPerfCycles);
+  const uint32_t qr = env.read(kRegPerfQrBusy);
+  const uint32_t eq = env.read(kRegPerfEqBusy);
+  const uint32_t job_cycles = env.jobs.back().record[5];
+  env.log.info(fmt("PERF_CYCLES %u, PERF_QR_BUSY %u, PERF_EQ_BUSY %u, job CYCLES %u", cycles, qr,
+                   eq, job_cycles));
+  if (cycles == 0 || qr == 0 || eq == 0 || qr > cycles || eq > cycles) {
+    env.log.error("performance counters out of range");
+  }
+  if (cycles + 2 < job_cycles || cycles > job_cycles + 2) {
+    env.log.error(fmt("PERF_CYCLES %u differs from the record's CYCLES %u", cycles, job_cycles));
+  }
+  env.run(50);
+  env.expect_reg(kRegPerfCycles, cycles, "PERF_CYCLES while idle");
+  env.expect_reg(kRegPerfQrBusy, qr, "PERF_QR_BUSY while idle");
+  env.expect_reg(kRegPerfEqBusy, eq, "PERF_EQ_BUSY while idle");
+
+  env.log.info("clearing the counters");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
+  env.expect_reg(kRegPerfCycles, 0, "PERF_CYCLES after PERF_CLEAR");
+  env.expect_reg(kRegPerfQrBusy, 0, "PERF_QR_BUSY after PERF_CLEAR");
+  env.expect_reg(kRegPerfEqBusy, 0, "PERF_EQ_BUSY after PERF_CLEAR");
+  env.expect_reg(kRegCtrl, kCtrlEnable, "CTRL after PERF_CLEAR");
+}
+
+// Jobs at 2x2 and small shapes
+
+TB_TEST(job_2x2_qpsk_start, 1000000) {
+  JobSpec spec = shape(2, 2, 2, 14, 0, 6);
+  spec.snr_db = 25;
+  run_job(env, spec, "2x2 QPSK at the start");
+}
+
+TB_TEST(job_2x2_16qam_middle, 1000000) {
+  JobSpec spec = shape(2, 2, 4, 12, 120, 8, 6);
+  spec.snr_db = 22;
+  run_job(env, spec, "2x2 16-QAM in the middle");
+}
+
+TB_TEST(job_2x2_64qam_end, 1000000) {
+  JobSpec spec = shape(2, 2, 6, 1, 262, 11);
+  spec.snr_db = 28;
+  run_job(env, spec, "2x2 64-QAM at the end");
+}
+
+TB_TEST(job_2x2_256qam_two_occ, 1000000) {
+  JobSpec spec = shape(2, 2, 8, 14, 200, 5, 3);
+  spec.snr_db = 30;
+  run_job(env, spec, "2x2 256-QAM with two occasions");
+}
+
+TB_TEST(job_2x2_odd_tasks, 2000000) {
+  std::vector<JobSpec> specs;
+  for (const int count : {1, 3, 7}) {
+    JobSpec spec = shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)),
+                         env.rng.pick(std::vector<int>{1, 12, 14}),
+                         static_cast<int>(env.rng.below(kNumPrb - count + 1)), count);
+    spec.snr_db = static_cast<double>(env.rng.range(5, 30));
+    specs.push_back(spec);
+  }
+  JobSpec last = shape(2, 1, 4, 12, kNumPrb - 5, 5);
+  specs.push_back(last);
+  run_jobs(env, specs, "odd task counts");
+}
+
+TB_TEST(job_short_record, 600000) {
+  env.log.info("one-PRB job with S = 1; memory is checked when irq_o rises");
+  JobSpec spec = shape(2, 2, 4, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
+  spec.irq = true;
+  place(spec, env.next_window(), env.rng);
+  env.write(kRegIrqEnable, kIrqDone);
+  env.write(kRegCtrl, kCtrlEnable);
+  const int job = env.add_job(spec);
+  bool seen = false;
+  env.on_irq_rise = [&]() {
+    seen = true;
+    env.log.info("irq_o rose, checking every LLR and SINR byte");
+    env.check_job_memory(job, "irq_o rose");
+    if (env.axi.writes_outstanding() != 0) {
+      env.log.error(fmt("irq_o rose with %d write bursts unanswered", env.axi.writes_outstanding()));
+    }
+  };
+  env.push(job);
+  env.wait_all(kJobTimeout, "short job");
+  env.run(4);
+  if (!seen) {
+    env.log.error("irq_o never rose for the short job");
+  }
+  env.on_irq_rise = nullptr;
+}
+
+TB_TEST(job_sinr_layout, 2000000) {
+  env.log.info("two jobs share one slot buffer, so blocks at their border share beats");
+  JobSpec first = shape(2, 2, 2, 12, 100, 9, 4);
+  place(first, env.next_window(), env.rng, LlrLayout::kPackedPrbMajor);
+  first.sinr_prb_stride = 32;
+  JobSpec second = first;
+  second.prb_start = first.prb_start + first.prb_count;
+  second.prb_count = 4;
+  second.qm = 2;
+  second.snr_db = 12;
+  JobSpec third = shape(2, 1, 2, 5, 30, 3, 2);
+  place(third, env.next_window(), env.rng, LlrLayout::kPackedSymbolMajor);
+  third.sinr_prb_stride = 32;
+  run_jobs(env, {first, second, third}, "shared slot buffer");
+}
+
+TB_TEST(job_2x2_random, 4000000) {
+  std::vector<JobSpec> specs;
+  for (int count = 0; count < 10; ++count) {
+    JobSpec spec;
+    random_shape(spec, env.rng, {{2, 2}, {2, 1}});
+    spec.prb_count = static_cast<int>(env.rng.range(1, 12));
+    spec.prb_start = static_cast<int>(env.rng.below(kNumPrb - spec.prb_count + 1));
+    specs.push_back(spec);
+  }
+  run_jobs(env, specs, "random 2x2 jobs");
+}
+
+TB_TEST(b2b_2x2_then_1x1, 2000000) {
+  run_jobs(env, {shape(2, 2, 4, 12, 10, 4, 5), shape(1, 1, 2, 14, 11, 3)}, "2x2 then 1x1");
+}
+
+TB_TEST(b2b_4x2_then_2x2, 2000000) {
+  run_jobs(env, {shape(4, 2, 6, 12, 50, 5), shape(2, 2, 2, 14, 55, 4, 7)}, "4x2 then 2x2");
+}
+
+TB_TEST(b2b_one_prb_layer_change, 2000000) {
+  run_jobs(env,
+           {shape(2, 2, 4, 1, 7, 1), shape(2, 1, 4, 1, 8, 1), shape(2, 2, 8, 2, 9, 1, 1),
+            shape(1, 1, 2, 1, 272, 1)},
+           "one-PRB jobs with layer changes");
+}
+
+TB_TEST(invalid_each_rule, 4000000) {
+  struct Case {
+    const char* rule;
+    std::function<void(JobSpec&)> apply;
+  };
+  const std::vector<Case> cases = {
+      {"M = 0", [](JobSpec& s) { s.m = 0; }},
+      {"M = 9", [](JobSpec& s) { s.m = 9; }},
+      {"M = 15", [](JobSpec& s) { s.m = 15; }},
+      {"N = 0", [](JobSpec& s) { s.n = 0; }},
+      {"N > M", [](JobSpec& s) { s.n = 3; }},
+      {"N = 9 with M = 8", [](JobSpec& s) { s.m = 8; s.n = 9; }},
+      {"QM = 0", [](JobSpec& s) { s.qm = 0; }},
+      {"QM = 1", [](JobSpec& s) { s.qm = 1; }},
+      {"QM = 3", [](JobSpec& s) { s.qm = 3; }},
+      {"QM = 5", [](JobSpec& s) { s.qm = 5; }},
+      {"QM = 10", [](JobSpec& s) { s.qm = 10; }},
+      {"S = 0", [](JobSpec& s) { s.s = 0; }},
+      {"S = 15", [](JobSpec& s) { s.s = 15; }},
+      {"SPLIT set with one occasion", [](JobSpec& s) { s.split = 1; }},
+      {"SPLIT = 0 with two occasions", [](JobSpec& s) { s.s = 4; s.two_occ = true; s.split = 0; }},
+      {"SPLIT = S with two occasions", [](JobSpec& s) { s.s = 4; s.two_occ = true; s.split = 4; }},
+      {"two occasions with S = 1", [](JobSpec& s) { s.s = 1; s.two_occ = true; s.split = 1; }},
+      {"PRB_COUNT = 0", [](JobSpec& s) { s.prb_count = 0; }},
+      {"PRB_COUNT = 274", [](JobSpec& s) { s.prb_start = 0; s.prb_count = 274; }},
+      {"PRB range past 273", [](JobSpec& s) { s.prb_start = 200; s.prb_count = 74; }},
+      {"PRB_START = 273", [](JobSpec& s) { s.prb_start = 273; s.prb_count = 1; }},
+      {"PRB_START = 511", [](JobSpec& s) { s.prb_start = 511; s.prb_count = 1; }},
+      {"H_BASE not a multiple of 32", [](JobSpec& s) { s.h_base += 16; }},
+      {"H_PRB_STRIDE not a multiple of 32", [](JobSpec& s) { s.h_prb_stride += 4; }},
+      {"H_OCC_STRIDE not a multiple of 32", [](JobSpec& s) { s.h_occ_stride += 8; }},
+      {"NOISE_BASE not a multiple of 4", [](JobSpec& s) { s.noise_base += 2; }},
+      {"NOISE_PRB_STRIDE not a multiple of 4", [](JobSpec& s) { s.noise_prb_stride += 1; }},
+      {"IQ_BASE not a multiple of 32", [](JobSpec& s) { s.iq_base += 4; }},
+      {"IQ_SYM_STRIDE not a multiple of 32", [](JobSpec& s) { s.iq_sym_stride += 16; }},
+      {"IQ_PRB_STRIDE not a multiple of 32", [](JobSpec& s) { s.iq_prb_stride += 2; }},
+      {"LLR_BASE odd", [](JobSpec& s) { s.llr_base += 1; }},
+      {"LLR_SYM_STRIDE odd", [](JobSpec& s) { s.llr_sym_stride += 1; }},
+      {"LLR_PRB_STRIDE odd", [](JobSpec& s) { s.llr_prb_stride += 1; }},
+      {"SINR_BASE not a multiple of 32", [](JobSpec& s) { s.sinr_base += 16; }},
+      {"SINR_PRB_STRIDE not a multiple of 32", [](JobSpec& s) { s.sinr_prb_stride += 2; }},
+  };
+
+  auto make_invalid = [&](const Case& rule) {
+    JobSpec spec = shape(2, 2, 2, 2, 10, 2);
+    place(spec, env.next_window(), env.rng);
+    rule.apply(spec);
+    const int job = env.add_job(spec, false);
+    if (env.jobs[job].valid) {
+      env.log.error(fmt("the model accepts a descriptor with %s", rule.rule));
+    }
+    env.jobs[job].expected_status = oyx::kStatusInvalidDescriptor;
+    return job;
+  };
+
+  env.write(kRegCtrl, kCtrlEnable);
+  env.log.info("invalid descriptors alone make no bus traffic");
+  const uint64_t reads_before = env.axi.stats.read_bursts;
+  const uint64_t writes_before = env.axi.stats.write_bursts;
+  for (size_t first = 0; first < cases.size(); first += 12) {
+    for (size_t index = first; index < std::min(cases.size(), first + 12); ++index) {
+      env.push(make_invalid(cases[index]));
+    }
+    env.wait_all(kJobTimeout, "invalid descriptors");
+  }
+  if (env.axi.stats.read_bursts != reads_before || env.axi.stats.write_bursts != writes_before) {
+    env.log.error(fmt("invalid descriptors made %llu reads and %llu writes",
+                      static_cast<unsigned long long>(env.axi.stats.read_bursts - reads_before),
+                      static_cast<unsigned long long>(env.axi.stats.write_bursts - writes_before)));
+  }
+
+  env.log.info("invalid descriptors between valid jobs complete in order");
+  std::vector<int> order;
+  for (size_t index = 0; index < cases.size(); index += 5) {
+    JobSpec valid = shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)), 3,
+                          static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
+    place(valid, env.next_window(), env.rng);
+    if (index == 0) {
+      env.log.info("first valid job has every reserved bit set");
+      valid.word_or[0] = 0xFFFE0000;
+      valid.word_or[1] = 0xFF0E0000;
+      valid.word_or[2] = 0xFE00FE00;
+    }
+    while (env.pending() >= kQueueEntries - 2) {
+      env.poll();
+    }
+    env.push(env.add_job(valid));
+    env.push(make_invalid(cases[index]));
+  }
+  env.wait_all(kJobTimeout * 8, "mixed valid and invalid descriptors");
+
+  env.log.info("edge cases that are valid");
+  run_jobs(env, {shape(1, 1, 2, 1, 0, kNumPrb), shape(2, 2, 2, 14, 272, 1, 13)}, "valid edges");
+}
+
+// Channels that stress scaling and the noise floor
+
+TB_TEST(corner_channels, 4000000) {
+  struct Corner {
+    Channel channel;
+    bool zero_noise;
+    double snr_db;
+  };
+  const std::vector<Corner> corners = {
+      {Channel::kZeroColumn, false, 30},   {Channel::kEqualColumns, false, 40},
+      {Channel::kEqualColumns, true, 30},  {Channel::kTinyColumn, false, 30},
+      {Channel::kRayleigh, true, 20},      {Channel::kZeroH, true, 20},
+      {Channel::kZeroH, false, 20},        {Channel::kCorrelated, false, 30},
+  };
+  std::vector<JobSpec> specs;
+  for (const Corner& corner : corners) {
+    for (const auto& dims : std::vector<std::pair<int, int>>{{2, 2}, {4, 4}}) {
+      JobSpec spec = shape(dims.first, dims.second, 4, 2, static_cast<int>(env.rng.below(270)), 3);
+      spec.channel = corner.channel;
+      spec.zero_noise = corner.zero_noise;
+      spec.snr_db = corner.snr_db;
+      spec.level_shift = static_cast<int>(env.rng.below(8));
+      specs.push_back(spec);
+    }
+  }
+  run_jobs(env, specs, "corner channels");
+}
+
+// Larger shapes
+
+TB_TEST(job_8x8_256qam, 4000000) {
+  JobSpec spec = shape(8, 8, 8, 12, 60, 6, 6);
+  spec.snr_db = 30;
+  run_job(env, spec, "8x8 256-QAM");
+}
+
+TB_TEST(job_4x4_64qam, 4000000) {
+  JobSpec spec = shape(4, 4, 6, 14, 150, 7);
+  spec.snr_db = 25;
+  run_job(env, spec, "4x4 64-QAM");
+}
+
+TB_TEST(job_3x3_16qam, 4000000) {
+  JobSpec spec = shape(3, 3, 4, 12, 269, 4, 9);
+  spec.snr_db = 20;
+  spec.channel = Channel::kCorrelated;
+  run_job(env, spec, "3x3 16-QAM");
+}
+
+TB_TEST(mix_shapes, 20000000) {
+  const std::vector<std::pair<int, int>> shapes = {{2, 2}, {3, 3}, {4, 4}, {8, 8}, {5, 3},
+                                                   {7, 7}, {1, 1}, {8, 1}, {6, 2}, {4, 3},
+                                                   {8, 5}, {2, 1}};
+  std::vector<JobSpec> specs;
+  for (const auto& square : std::vector<std::pair<int, int>>{{2, 2}, {3, 3}, {4, 4}, {8, 8}}) {
+    JobSpec spec;
+    random_shape(spec, env.rng, {square});
+    specs.push_back(spec);
+  }
+  for (int count = 0; count < 12; ++count) {
+    JobSpec spec;
+    random_shape(spec, env.rng, shapes);
+    specs.push_back(spec);
+  }
+  for (JobSpec& spec : specs) {
+    spec.prb_count = static_cast<int>(env.rng.range(1, 6));
+    spec.prb_start = static_cast<int>(env.rng.below(kNumPrb - spec.prb_count + 1));
+    if (env.rng.chance(0.2)) {
+      spec.channel = Channel::kCorrelated;
+    }
+  }
+  for (size_t index = specs.size() - 1; index > 0; --index) {
+    std::swap(specs[index], specs[env.rng.below(index + 1)]);
+  }
+  run_jobs(env, specs, "random shape mix");
+}
+
+// Slot job under the acceptance profile
+
+TB_TEST(perf_slot, 1000000) {
+  env.axi.profile = acceptance_profile();
+  JobSpec spec = shape(8, 8, 8, 12, 0, kNumPrb, 6);
+  spec.snr_db = 25;
+  env.log.info("slot job: 273 PRBs, 8x8, 256-QAM, S = 12, two occasions");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
+  run_job(env, spec, "slot job");
+  const uint32_t job_cycles = env.jobs.back().record[5];
+  const uint32_t perf_cycles = env.read(kRegPerfCycles);
+  const uint32_t qr = env.read(kRegPerfQrBusy);
+  const uint32_t eq = env.read(kRegPerfEqBusy);
+  const double qr_share = job_cycles ? 100.0 * qr / job_cycles : 0.0;
+  const double eq_share = job_cycles ? 100.0 * eq / job_cycles : 0.0;
+  env.log.info(fmt("perf: job cycles %u (limit 184000), PERF_CYCLES %u", job_cycles, perf_cycles));
+  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), limit 85%%", qr,
+                   qr_share, eq, eq_share));
+  if (job_cycles == 0 || job_cycles > 184000) {
+    env.log.error(fmt("slot job took %u cycles, limit 184000", job_cycles));
+  }
+  if (qr_share < 85.0 || eq_share < 85.0) {
+    env.log.error(fmt("busy below 85%%: QR %.1f%%, EQ %.1f%%", qr_share, eq_share));
+  }
+}
+
+// AXI errors, abort, flush and soft reset
+
+namespace {
+
+enum class ErrorSite { kH, kNoise, kIq, kLlr, kSinr };
+
+// A long job with an error response on one of its items, and a job of
+// another shape in flight behind it that must stay bit-exact
+void run_error_case(Env& env, ErrorSite site, uint8_t resp) {
+  env.write(kRegCtrl, kCtrlEnable);
+  JobSpec victim = shape(2, 2, 4, 14, 30, 24, 7);
+  place(victim, env.next_window(), env.rng);
+  const uint32_t prb = static_cast<uint32_t>(victim.prb_start + 9 + env.rng.below(6));
+  const uint32_t sym = static_cast<uint32_t>(env.rng.below(14));
+  uint32_t addr = 0;
+  bool read = true;
+  switch (site) {
+    case ErrorSite::kH:
+      addr = victim.h_base + prb * victim.h_prb_stride + victim.h_occ_stride;
+      break;
+    case ErrorSite::kNoise:
+      addr = victim.noise_base + prb * victim.noise_prb_stride;
+      break;
+    case ErrorSite::kIq:
+      addr = victim.iq_base + sym * victim.iq_sym_stride + prb * victim.iq_prb_stride;
+      break;
+    case ErrorSite::kLlr:
+      addr = victim.llr_base + sym * victim.llr_sym_stride + prb * victim.llr_prb_stride + 20;
+      read = false;
+      break;
+    case ErrorSite::kSinr:
+      addr = victim.sinr_base + prb * victim.sinr_prb_stride;
+      read = false;
+      break;
+  }
+  env.log.info(fmt("%s error on the %s at 0x%08x, PRB %u", resp == kRespSlverr ? "SLVERR" : "DECERR",
+                   read ? "read" : "write", addr, prb));
+  env.axi.add_error(ErrorRange{addr, addr, resp, read, !read});
+
+  const int first = env.add_job(victim);
+  env.expect_killed(first, read ? oyx::kStatusAxiReadError : oyx::kStatusAxiWriteError);
+  JobSpec behind = shape(4, 2, 6, 12, 100, 5, 4);
+  place(behind, env.next_window(), env.rng);
+  const int second = env.add_job(behind);
+  env.push(first);
+  env.push(second);
+  env.wait_all(kJobTimeout, "error case");
+  env.axi.clear_errors();
+
+  env.log.info("running a clean job after the error");
+  run_job(env, shape(2, 2, 2, 12, 30, 6), "job after the error");
+}
+
+// Start a long job and wait for its first LLR writes
+int start_long_job(Env& env) {
+  env.write(kRegCtrl, kCtrlEnable);
+  JobSpec spec = shape(2, 2, 4, 14, 60, 40);
+  place(spec, env.next_window(), env.rng);
+  const int job = env.add_job(spec);
+  env.push(job);
+  const uint64_t deadline = env.cycle() + kJobTimeout;
+  while (env.axi.stats.write_beats < 20 && env.cycle() < deadline) {
+    env.tick();
+  }
+  if (env.axi.stats.write_beats < 20) {
+    env.log.error("the long job never started writing");
+    throw TestAbort();
+  }
+  return job;
+}
+
+}  // namespace
+
+TB_TEST(err_read_h, 4000000) { run_error_case(env, ErrorSite::kH, kRespSlverr); }
+
+TB_TEST(err_read_noise, 4000000) { run_error_case(env, ErrorSite::kNoise, kRespDecerr); }
+
+TB_TEST(err_read_iq, 4000000) { run_error_case(env, ErrorSite::kIq, kRespSlverr); }
+
+TB_TEST(err_write_llr, 4000000) { run_error_case(env, ErrorSite::kLlr, kRespDecerr); }
+
+TB_TEST(err_write_sinr, 4000000) { run_error_case(env, ErrorSite::kSinr, kRespSlverr); }
+
+TB_TEST(abort_mid_job, 4000000) {
+  const int victim = start_long_job(env);
+  env.log.info("disabling, queueing a second job and aborting");
+  env.write(kRegCtrl, 0);
+  JobSpec next = shape(2, 1, 8, 12, 3, 4, 6);
+  place(next, env.next_window(), env.rng);
+  const int queued = env.add_job(next);
+  env.push(queued);
+  env.expect_reg(kRegStatus, (1u << 8) | (1u << 16) | 1u, "STATUS before the abort", 0x1F1F01);
+  env.write(kRegCtrl, kCtrlAbort);
+  env.expect_killed(victim, oyx::kStatusAborted);
+  env.wait_level(1, kJobTimeout, "aborted job");
+  env.pop_record();
+  env.expect_reg(kRegStatus, 1u << 8, "STATUS after the abort");
+
+  env.log.info("enabling; the queued job must run normally");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_all(kJobTimeout, "job after the abort");
+}
+
+TB_TEST(abort_enabled, 4000000) {
+  const int victim = start_long_job(env);
+  env.log.info("aborting with ENABLE kept set");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+  env.expect_killed(victim, oyx::kStatusAborted);
+  env.wait_all(kJobTimeout, "aborted job");
+  env.log.info("running a job after the abort");
+  run_job(env, shape(3, 2, 4, 12, 7, 4, 3), "job after the abort");
+}
+
+TB_TEST(flush_queue, 2000000) {
+  env.log.info("queueing five descriptors while disabled, then flushing");
+  const uint64_t reads_before = env.axi.stats.read_bursts;
+  for (int count = 0; count < 5; ++count) {
+    const int job = env.add_job(count == 2 ? invalid_job(env) : tiny_job(env, true));
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+    env.push(job);
+  }
+  env.write(kRegCtrl, kCtrlFlush);
+  env.wait_all(kJobTimeout, "flushed descriptors");
+  if (env.axi.stats.read_bursts != reads_before || env.axi.stats.write_bursts != 0) {
+    env.log.error("flushed descriptors made bus traffic");
+  }
+  env.expect_reg(kRegIrqStatus, kIrqDone | kIrqError, "IRQ_STATUS after the flush");
+  env.expect_reg(kRegStatus, 0, "STATUS after the flush");
+  env.log.info("running a job after the flush");
+  run_job(env, tiny_job(env, false), "job after the flush");
+}
+
+TB_TEST(soft_reset_mid_job, 4000000) {
+  env.write(kRegIrqEnable, kIrqSoftResetDone);
+  const int victim = start_long_job(env);
+  env.log.info("disabling, queueing a second job and requesting a soft reset");
+  env.write(kRegCtrl, 0);
+  JobSpec next = shape(2, 2, 2, 1, 5, 2);
+  place(next, env.next_window(), env.rng);
+  const int queued = env.add_job(next);
+  env.push(queued);
+  env.write(kRegCtrl, kCtrlSoftReset);
+  env.expect_killed(victim, oyx::kStatusSoftReset);
+  env.jobs[queued].expected_status = oyx::kStatusFlushed;
+  const uint32_t status = env.read(kRegStatus);
+  if (status & OYX_STATUS_SOFT_RESET_ACTIVE) {
+    bool slverr = false;
+    env.write(kRegDescPush, 0, &slverr);
+    if (!slverr) {
+      env.log.error("push during a soft reset got no PSLVERR");
+    }
+  } else {
+    env.log.info("the soft reset finished before a push could be tried");
+  }
+  env.wait_all(kJobTimeout, "soft reset records");
+  const uint64_t deadline = env.cycle() + kJobTimeout;
+  while (env.read(kRegStatus) & OYX_STATUS_SOFT_RESET_ACTIVE) {
+    if (env.cycle() > deadline) {
+      env.log.error("STATUS.SOFT_RESET_ACTIVE never cleared");
+      throw TestAbort();
+    }
+  }
+  env.expect_reg(kRegIrqStatus, kIrqSoftResetDone, "IRQ_STATUS after the soft reset",
+                 kIrqSoftResetDone);
+  env.run(2);
+  expect_irq(env, 1, 4, "SOFT_RESET_DONE enabled");
+  env.expect_reg(kRegIrqEnable, kIrqSoftResetDone, "IRQ_ENABLE kept", 0xF);
+  if (env.read(kRegPerfCycles) == 0) {
+    env.log.error("PERF_CYCLES was cleared by the soft reset");
+  }
+  env.write(kRegIrqStatus, 0xF);
+  env.log.info("running a job after the soft reset");
+  run_job(env, shape(2, 2, 4, 12, 60, 5, 6), "job after the soft reset");
+}
+
+// Reset in the middle of traffic, then a clean job
+
+TB_TEST(reset_mid_job, 2000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  JobSpec spec = shape(2, 2, 4, 14, 20, 20);
+  place(spec, env.next_window(), env.rng);
+  env.submit(spec);
+  env.log.info("waiting for write traffic, then resetting");
+  const uint64_t deadline = env.cycle() + kJobTimeout;
+  while (env.axi.stats.write_beats < 10 && env.cycle() < deadline) {
+    env.tick();
+  }
+  if (env.axi.stats.write_beats < 10) {
+    env.log.error("the job never started writing");
+    return;
+  }
+  env.set_reset(true);
+  env.run(4);
+  env.set_reset(false);
+  while (env.in_reset()) {
+    env.tick();
+  }
+  env.forget_pending();
+  env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
+  check_reset_values(env, "after a reset in mid-job");
+  env.log.info("running the next job");
+  run_job(env, shape(2, 2, 4, 12, 20, 6, 6), "job after reset");
+}
+
+}  // namespace tb

@@ -1,0 +1,33 @@
+// Test registry
+
+#pragma once
+
+#include <cstdint>
+#include <functional>
+#include <string>
+#include <vector>
+
+#include "env.h"
+
+namespace tb {
+
+struct TestCase {
+  std::string name;
+  uint64_t cycle_limit;
+  std::function<void(Env&)> body;
+};
+
+std::vector<TestCase>& test_registry();
+
+struct TestRegistration {
+  TestRegistration(const char* name, uint64_t cycle_limit, std::function<void(Env&)> body) {
+    test_registry().push_back(TestCase{name, cycle_limit, std::move(body)});
+  }
+};
+
+#define TB_TEST(name, limit)                                             \
+  static void test_##name(Env& env);                                     \
+  static const TestRegistration registration_##name(#name, limit, test_##name); \
+  static void test_##name(Env& env)
+
+}  // namespace tb
