@@ -93,7 +93,9 @@ APB protocol
 ~~~~~~~~~~~~
 
 Every APB transfer completes without wait states: apb_pready_o is high in
-every access phase once the block is out of reset. apb_pslverr_o is high in
+every access phase once the block is out of reset. A read, a push and a pop
+act on the state at the start of the access phase, so a record posted in the
+setup cycle of a pop can be popped by it. apb_pslverr_o is high in
 the access phase of a refused push, a pop from an empty completion queue and
 an access to an address outside the register map. A transfer with PSLVERR
 changes no state other than the sticky overflow bit. Reads of write-only
@@ -245,18 +247,16 @@ STATUS
      - Description
    * - 0
      - BUSY
-     - JOBS_ACTIVE is not zero
+     - At least one started job has not posted its record
    * - 1
      - SOFT_RESET_ACTIVE
      - A soft reset has been requested and the clear has not finished
    * - 12:8
      - DESC_LEVEL
      - Descriptors pushed and not yet started (0 to 16)
-   * - 20:16
+   * - 18:16
      - JOBS_ACTIVE
-     - Descriptors taken from the queue whose record has not been posted (0 to
-       16). These are the started jobs, at most four, and the invalid or
-       flushed descriptors that wait behind them for their turn to post.
+     - Started jobs without a posted record (0 to 4)
    * - 28:24
      - CMPL_LEVEL
      - Records posted and not yet popped (0 to 16)
@@ -264,7 +264,9 @@ STATUS
 ENTRIES holds, in bits 4:0, the number of descriptors pushed whose record has
 not been popped. It is the sum of DESC_LEVEL, JOBS_ACTIVE and CMPL_LEVEL
 apart from the cycles in which a descriptor passes from the queue to the job
-side.
+side. An invalid or flushed descriptor stays in the queue, and counts in
+DESC_LEVEL, until every earlier record has been posted, so descriptors behind
+it start only after that.
 
 IRQ_STATUS and IRQ_ENABLE
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -308,10 +310,9 @@ Descriptors
 -----------
 
 A descriptor is 16 words. You write it into DESC0 to DESC15 in any order and
-then write any value to DESC_PUSH. The window is the free entry of the
-descriptor queue RAM, not a set of registers, so a word that has not been
-written since the previous push is undefined. Write all 16 words for every
-descriptor.
+then write any value to DESC_PUSH, which copies the whole window into the
+queue. The window keeps its contents after a push, so for a descriptor that
+differs from the previous one in a few words you only write those words.
 
 .. list-table::
    :header-rows: 1
@@ -566,8 +567,11 @@ cycle report the read and its address.
 Errors, abort and soft reset
 ----------------------------
 
-A killed job is drained: it starts no new work, everything already in flight
-finishes without effect, and it completes in order with its status. Other
+A killed job is drained: everything already in flight finishes without
+effect, and the job completes in order with its status. To keep the H and IQ
+streams of the job aligned, the block can still read the H and noise items of
+the PRBs whose IQ it had already requested, and it never reads outside the
+job's own items. Other
 jobs in flight are not affected by an AXI error of one job. A burst whose
 address has been issued always sends all its data beats, with zero strobes
 if the data was dropped.

@@ -59,7 +59,10 @@ module oyx_ram_1r1w #(
 
     logic [     Width-1:0]               bit_we;
     logic [  PadWidth-1:0]               wdata_pad;
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the masked mapping reads it, and only for slices narrower than a macro
     logic [  PadWidth-1:0]               wmask_pad;
+    /* verilator lint_on UNUSEDSIGNAL */
     logic [      Rows-1:0][PadWidth-1:0] rdata_rows;
     logic [MacroAddrW-1:0]               macro_waddr;
     logic [MacroAddrW-1:0]               macro_raddr;
@@ -97,15 +100,29 @@ module oyx_ram_1r1w #(
       assign rdata_o = rdata_rows[0][Width-1:0];
     end
 
+    // Slices that cover whole macros switch the macro write enables and tie
+    // the bit masks high, to avoid fanning one enable out to every mask pin
+    localparam bit WholeMacroSlices = (Slices == 1) || ((SliceW % MacroWidth) == 0);
+
     for (genvar r = 0; r < Rows; r++) begin : gen_rows
-      logic wen;
       logic ren;
 
-      assign wen = (|we_i) && (wr_row == RowW'(r));
       assign ren = re_i && (rd_row == RowW'(r));
 
       for (genvar c = 0; c < Cols; c++) begin : gen_cols
         logic [MacroWidth-1:0] rd;
+        logic                  wen;
+        logic [MacroWidth-1:0] wmask;
+
+        if (WholeMacroSlices) begin : gen_macro_we
+          localparam int unsigned Slice = (c * MacroWidth) / SliceW;
+
+          assign wen   = we_i[Slice] && (wr_row == RowW'(r));
+          assign wmask = '1;
+        end else begin : gen_bit_mask
+          assign wen   = (|we_i) && (wr_row == RowW'(r));
+          assign wmask = wmask_pad[c*MacroWidth+:MacroWidth];
+        end
 
         assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
 
@@ -115,7 +132,7 @@ module oyx_ram_1r1w #(
               .wen_in   (wen),
               .waddr_in (macro_waddr),
               .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
-              .wmask_in (wmask_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in (wmask),
               .rclk     (clk_i),
               .ren_in   (ren),
               .raddr_in (macro_raddr),
@@ -127,7 +144,7 @@ module oyx_ram_1r1w #(
               .wen_in   (wen),
               .waddr_in (macro_waddr),
               .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
-              .wmask_in (wmask_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in (wmask),
               .rclk     (clk_i),
               .ren_in   (ren),
               .raddr_in (macro_raddr),

@@ -1,0 +1,267 @@
+// Task pairs and H and noise reads
+
+`include "oyx_assert.svh"
+
+module oyx_job_hn
+  import oyx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Started jobs in order
+    input  logic                    job_valid_i,
+    input  slot_t                   job_slot_i,
+    output logic                    job_ready_o,
+    input  job_ctx_t [NumSlots-1:0] ctx_i,
+    input  logic     [NumSlots-1:0] kill_i,
+
+    // Progress of the IQ side
+    input logic [NumSlots-1:0][PrbW-1:0] iq_pos_i,
+
+    // H and noise read commands
+    output logic    hn_cmd_valid_o,
+    output rd_cmd_t hn_cmd_o,
+    input  logic    hn_cmd_ready_i,
+
+    // Pairs to aug
+    output logic      pair_valid_o,
+    output pair_cmd_t pair_o,
+    input  logic      pair_ready_i,
+    input  logic      pair_space_i,
+    input  logic      qr_grant_i,
+
+    // Position and end of a job on this side
+    output logic  [PrbW-1:0] next_prb_o,
+    output logic             done_o,
+    output slot_t            done_slot_o,
+    output logic             idle_o
+);
+
+  localparam int unsigned MaxAhead = 2;
+  localparam int unsigned AheadW = 2;
+  localparam int unsigned ProductW = 2 * DimW;
+
+  typedef enum logic [2:0] {
+    HN_IDLE,
+    HN_PREROLL,
+    HN_START,
+    HN_CMD,
+    HN_PAIR
+  } hn_state_e;
+
+  hn_state_e state_q, state_d;
+  slot_t slot_q;
+  logic two_occ_q;
+  logic [PrbW-1:0] prb_q;
+  logic [PrbW-1:0] remaining_q;
+  logic [CmdBeatsW-1:0] h_beats_q;
+  logic [1:0] cmd_index_q;
+  logic two_tasks_q;
+  logic last_pair_q;
+  logic pair_killed_q;
+  logic cmd_killed_q;
+  logic [1:0] pair_span_q;
+  logic [AheadW-1:0] ahead_q;
+  addr_t h_prb_q;
+  addr_t h_cur_q;
+  addr_t n_cur_q;
+
+  job_ctx_t ctx;
+  job_ctx_t load_ctx;
+  logic load;
+  logic offset_busy;
+  logic h_offset_busy;
+  logic n_offset_busy;
+  addr_t h_offset;
+  addr_t n_offset;
+  logic start_pair;
+  logic end_killed;
+  logic cmd_fire;
+  logic pair_fire;
+  logic [ProductW-1:0] h_words;
+  logic two_tasks;
+  logic [1:0] pair_span;
+
+  assign ctx = ctx_i[slot_q];
+  assign load_ctx = ctx_i[job_slot_i];
+  assign load = (state_q == HN_IDLE) && job_valid_i;
+  assign job_ready_o = load;
+
+  // Locate the first PRB
+  oyx_job_offset u_h_offset (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .start_i (load),
+      .base_i  (load_ctx.h_base),
+      .stride_i(load_ctx.h_prb_stride),
+      .index_i (load_ctx.prb_start),
+      .busy_o  (h_offset_busy),
+      .addr_o  (h_offset)
+  );
+
+  oyx_job_offset u_n_offset (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .start_i (load),
+      .base_i  (load_ctx.noise_base),
+      .stride_i(load_ctx.noise_prb_stride),
+      .index_i (load_ctx.prb_start),
+      .busy_o  (n_offset_busy),
+      .addr_o  (n_offset)
+  );
+
+  assign offset_busy = h_offset_busy || n_offset_busy;
+
+  // Size an H read in beats of eight samples
+  assign h_words = load_ctx.m * load_ctx.n + ProductW'(7);
+
+  // Form the command of the current step
+  assign hn_cmd_valid_o = state_q == HN_CMD;
+  assign hn_cmd_o.slot = slot_q;
+  assign hn_cmd_o.addr = cmd_index_q[0] ? n_cur_q : h_cur_q;
+  assign hn_cmd_o.beats = cmd_index_q[0] ? CmdBeatsW'(1) : h_beats_q;
+  assign hn_cmd_o.is_noise = cmd_index_q[0];
+  assign hn_cmd_o.killed = cmd_killed_q;
+
+  // Form the pair
+  assign pair_valid_o = (state_q == HN_PAIR) && pair_space_i;
+  assign pair_o.slot = slot_q;
+  assign pair_o.prb = prb_q;
+  assign pair_o.two_tasks = two_tasks_q;
+  assign pair_o.eoj = last_pair_q;
+  assign pair_o.killed = pair_killed_q;
+
+  // Size the next pair
+  assign two_tasks = two_occ_q || (remaining_q > PrbW'(1));
+  assign pair_span = (!two_occ_q && two_tasks) ? 2'd2 : 2'd1;
+
+  assign start_pair = (state_q == HN_START) && (ahead_q < AheadW'(MaxAhead));
+
+  // A killed job keeps sending pairs with data while the IQ side has reads committed beyond them,
+  // so that the equalizer consumes every IQ block, then ends on one pair without data
+  assign end_killed = kill_i[slot_q] && (prb_q >= iq_pos_i[slot_q]);
+  assign cmd_fire = hn_cmd_valid_o && hn_cmd_ready_i;
+  assign pair_fire = pair_valid_o && pair_ready_i;
+
+  // Step through the pair
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      HN_IDLE: begin
+        if (load) begin
+          state_d = HN_PREROLL;
+        end
+      end
+      HN_PREROLL: begin
+        if (!offset_busy) begin
+          state_d = HN_START;
+        end
+      end
+      HN_START: begin
+        if (start_pair) begin
+          state_d = end_killed ? HN_PAIR : HN_CMD;
+        end
+      end
+      HN_CMD: begin
+        if (cmd_fire && (cmd_index_q == 2'd3 || (cmd_index_q == 2'd1 && !two_tasks_q))) begin
+          state_d = HN_PAIR;
+        end
+      end
+      HN_PAIR: begin
+        if (pair_fire) begin
+          state_d = last_pair_q ? HN_IDLE : HN_START;
+        end
+      end
+      default: begin
+        state_d = HN_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= HN_IDLE;
+      ahead_q <= '0;
+      slot_q  <= '0;
+    end else if (clear_i) begin
+      state_q <= HN_IDLE;
+      ahead_q <= '0;
+      slot_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      ahead_q <= ahead_q + AheadW'(start_pair) - AheadW'(qr_grant_i);
+      if (load) begin
+        slot_q <= job_slot_i;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      two_occ_q <= load_ctx.two_occ;
+      prb_q <= load_ctx.prb_start;
+      remaining_q <= load_ctx.prb_count;
+      h_beats_q <= CmdBeatsW'(h_words[ProductW-1:3]);
+    end
+
+    if ((state_q == HN_PREROLL) && !offset_busy) begin
+      h_prb_q <= h_offset;
+      h_cur_q <= h_offset;
+      n_cur_q <= n_offset;
+    end
+
+    if (start_pair) begin
+      cmd_index_q   <= '0;
+      two_tasks_q   <= two_tasks && !end_killed;
+      pair_span_q   <= end_killed ? 2'd0 : pair_span;
+      pair_killed_q <= end_killed;
+      cmd_killed_q  <= kill_i[slot_q];
+      last_pair_q   <= end_killed || (remaining_q <= PrbW'(pair_span));
+    end
+
+    // Step addresses by strides
+    if (cmd_fire) begin
+      cmd_index_q <= cmd_index_q + 1'b1;
+      unique case (cmd_index_q)
+        2'd0: h_cur_q <= h_cur_q + (two_occ_q ? ctx.h_occ_stride : ctx.h_prb_stride);
+        2'd1: begin
+          if (!two_occ_q) begin
+            n_cur_q <= n_cur_q + ctx.noise_prb_stride;
+          end
+        end
+        2'd2: begin
+          if (two_occ_q) begin
+            h_prb_q <= h_prb_q + ctx.h_prb_stride;
+            h_cur_q <= h_prb_q + ctx.h_prb_stride;
+          end else begin
+            h_cur_q <= h_cur_q + ctx.h_prb_stride;
+          end
+        end
+        default: n_cur_q <= n_cur_q + ctx.noise_prb_stride;
+      endcase
+    end
+
+    if (pair_fire) begin
+      prb_q <= prb_q + PrbW'(pair_span_q);
+      remaining_q <= remaining_q - PrbW'(pair_span_q);
+    end
+  end
+
+  // Fields used elsewhere
+  logic unused;
+  assign unused = ^{ctx, load_ctx, h_words[2:0]};
+
+  assign next_prb_o = prb_q + PrbW'(pair_span_q);
+  assign done_o = pair_fire && last_pair_q;
+  assign done_slot_o = slot_q;
+  assign idle_o = (state_q == HN_IDLE) && (ahead_q == '0);
+
+  `OYX_ASSERT(ahead_in_range_a, ahead_q <= AheadW'(MaxAhead))
+  `OYX_ASSERT_NEVER(grant_without_pair_a, qr_grant_i && (ahead_q == '0))
+  `OYX_ASSERT_STABLE(hn_cmd_stable_a, hn_cmd_valid_o, hn_cmd_ready_i, hn_cmd_o)
+  `OYX_ASSERT_STABLE(pair_stable_a, pair_valid_o, pair_ready_i, pair_o)
+
+endmodule

@@ -1,0 +1,205 @@
+// IQ reads
+
+`include "oyx_assert.svh"
+
+module oyx_job_iq
+  import oyx_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Started jobs in order
+    input  logic                    job_valid_i,
+    input  slot_t                   job_slot_i,
+    output logic                    job_ready_o,
+    input  job_ctx_t [NumSlots-1:0] ctx_i,
+    input  logic     [NumSlots-1:0] kill_i,
+
+    // Progress of the pair side
+    input logic [NumSlots-1:0][PrbW-1:0] pair_pos_i,
+    input logic [NumSlots-1:0]           pair_done_i,
+
+    // IQ read commands
+    output logic    iq_cmd_valid_o,
+    output rd_cmd_t iq_cmd_o,
+    input  logic    iq_cmd_ready_i,
+
+    // Position and end of a job on this side
+    output logic             prb_start_o,
+    output logic  [PrbW-1:0] prb_o,
+    output logic             done_o,
+    output slot_t            slot_o,
+    output logic             idle_o
+);
+
+  typedef enum logic [1:0] {
+    IQ_IDLE,
+    IQ_PREROLL,
+    IQ_CMD
+  } iq_state_e;
+
+  iq_state_e state_q, state_d;
+  slot_t slot_q;
+  logic [PrbW-1:0] prb_q;
+  logic [PrbW-1:0] remaining_q;
+  logic [SymW-1:0] sym_q;
+  logic [SymW-1:0] last_sym_q;
+  logic [CmdBeatsW-1:0] beats_q;
+  logic hold_q;
+  logic killed_q;
+  addr_t row_q;
+  addr_t cur_q;
+
+  job_ctx_t ctx;
+  job_ctx_t load_ctx;
+  logic load;
+  logic offset_busy;
+  addr_t offset;
+  logic boundary;
+  logic killed;
+  logic blocked;
+  logic finish_killed;
+  logic cmd_fire;
+  logic last_sym;
+  logic last_prb;
+  logic [CmdBeatsW-1:0] load_beats;
+
+  assign ctx = ctx_i[slot_q];
+  assign load_ctx = ctx_i[job_slot_i];
+  assign load = (state_q == IQ_IDLE) && job_valid_i;
+  assign job_ready_o = load;
+
+  // Locate the first PRB
+  oyx_job_offset u_offset (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .clear_i (clear_i),
+      .start_i (load),
+      .base_i  (load_ctx.iq_base),
+      .stride_i(load_ctx.iq_prb_stride),
+      .index_i (load_ctx.prb_start),
+      .busy_o  (offset_busy),
+      .addr_o  (offset)
+  );
+
+  // Size a symbol of 12 REs at a pitch of M rounded up to a power of two
+  always_comb begin
+    if (load_ctx.m > DimW'(4)) begin
+      load_beats = CmdBeatsW'(12);
+    end else if (load_ctx.m > DimW'(2)) begin
+      load_beats = CmdBeatsW'(6);
+    end else if (load_ctx.m == DimW'(2)) begin
+      load_beats = CmdBeatsW'(3);
+    end else begin
+      load_beats = CmdBeatsW'(2);
+    end
+  end
+
+  // A killed job finishes its PRB, then follows the pair side and stops where the pair side ended
+  assign boundary = (state_q == IQ_CMD) && !hold_q;
+  assign killed = killed_q || (boundary && kill_i[slot_q]);
+  assign blocked = killed && (sym_q == '0) && (prb_q >= pair_pos_i[slot_q]);
+  assign finish_killed = boundary && blocked && pair_done_i[slot_q];
+
+  assign iq_cmd_valid_o = (state_q == IQ_CMD) && !blocked;
+  assign iq_cmd_o.slot = slot_q;
+  assign iq_cmd_o.addr = cur_q;
+  assign iq_cmd_o.beats = beats_q;
+  assign iq_cmd_o.is_noise = 1'b0;
+  assign iq_cmd_o.killed = killed;
+
+  assign cmd_fire = iq_cmd_valid_o && iq_cmd_ready_i;
+  assign last_sym = sym_q == last_sym_q;
+  assign last_prb = remaining_q == PrbW'(1);
+
+  always_comb begin
+    state_d = state_q;
+    unique case (state_q)
+      IQ_IDLE: begin
+        if (load) begin
+          state_d = IQ_PREROLL;
+        end
+      end
+      IQ_PREROLL: begin
+        if (!offset_busy) begin
+          state_d = IQ_CMD;
+        end
+      end
+      IQ_CMD: begin
+        if (finish_killed || (cmd_fire && last_sym && last_prb)) begin
+          state_d = IQ_IDLE;
+        end
+      end
+      default: begin
+        state_d = IQ_IDLE;
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= IQ_IDLE;
+      hold_q   <= 1'b0;
+      killed_q <= 1'b0;
+      slot_q   <= '0;
+    end else if (clear_i) begin
+      state_q  <= IQ_IDLE;
+      hold_q   <= 1'b0;
+      killed_q <= 1'b0;
+      slot_q   <= '0;
+    end else begin
+      state_q <= state_d;
+      hold_q  <= iq_cmd_valid_o && !iq_cmd_ready_i;
+      if (load) begin
+        slot_q   <= job_slot_i;
+        killed_q <= 1'b0;
+      end else if (state_q == IQ_CMD) begin
+        killed_q <= killed;
+      end
+    end
+  end
+
+  // Step symbols, then PRBs
+  always_ff @(posedge clk_i) begin
+    if (load) begin
+      prb_q <= load_ctx.prb_start;
+      remaining_q <= load_ctx.prb_count;
+      last_sym_q <= load_ctx.s - 1'b1;
+      beats_q <= load_beats;
+    end
+
+    if ((state_q == IQ_PREROLL) && !offset_busy) begin
+      row_q <= offset;
+      cur_q <= offset;
+      sym_q <= '0;
+    end
+
+    if (cmd_fire) begin
+      if (last_sym) begin
+        sym_q <= '0;
+        prb_q <= prb_q + 1'b1;
+        remaining_q <= remaining_q - 1'b1;
+        row_q <= row_q + ctx.iq_prb_stride;
+        cur_q <= row_q + ctx.iq_prb_stride;
+      end else begin
+        sym_q <= sym_q + 1'b1;
+        cur_q <= cur_q + ctx.iq_sym_stride;
+      end
+    end
+  end
+
+  // Fields used elsewhere
+  logic unused;
+  assign unused = ^{ctx, load_ctx};
+
+  // A PRB is committed once its first command is offered, because the offer is never withdrawn
+  assign prb_start_o = iq_cmd_valid_o && (sym_q == '0);
+  assign prb_o = prb_q;
+  assign done_o = (state_q == IQ_CMD) && (state_d == IQ_IDLE);
+  assign slot_o = slot_q;
+  assign idle_o = state_q == IQ_IDLE;
+
+  `OYX_ASSERT_STABLE(iq_cmd_stable_a, iq_cmd_valid_o, iq_cmd_ready_i, iq_cmd_o)
+
+endmodule
