@@ -17,9 +17,9 @@ TOP_TESTS := dv/tb/tests.txt
 
 export UNIT_TBS TOP_TESTS
 
-.PHONY: ci lint elab format test coverage formal mutants synth pnr model accuracy
+.PHONY: ci lint elab format test coverage formal mutants synth pnr model accuracy ranges corners
 
-ci: lint elab test
+ci: lint elab model accuracy corners test
 
 lint:
 	@echo "lint: verilator -Wall on $(SIM_F), top $(TOP)"
@@ -46,6 +46,22 @@ test:
 mutants:
 	scripts/mutants.py run
 
-coverage formal synth pnr model accuracy:
+# Bit-exact model self-test
+model:
+	$(MAKE) --no-print-directory -C dv/model selftest
+
+# Model against floating point: symbol error, LLR signs, SINR
+accuracy:
+	$(MAKE) --no-print-directory -C dv/py accuracy
+
+# Range of every internal quantity against its format
+ranges:
+	$(MAKE) --no-print-directory -C dv/py ranges
+
+# Corner channels against floating point at the floored noise
+corners:
+	$(MAKE) --no-print-directory -C dv/py corners
+
+coverage formal synth pnr:
 	@echo "$@: FAIL, this target is not implemented yet" >&2
 	@exit 1
