@@ -11,7 +11,7 @@ import oyx_model
 CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases" / "corner_tasks.txt"
 MSE_BOUND = 1e-3
 ERROR_BOUND_DB = -40.0
-X_LIMIT = 8.0
+X_LIMIT = 128.0
 
 
 def read_cases(path):
@@ -63,7 +63,7 @@ def compare_layers(task, out):
         err_db = 10 * np.log10(err) if err > 0 else -np.inf
         inside = np.all(np.abs(x_ref[:, k].real) < X_LIMIT) and np.all(np.abs(x_ref[:, k].imag) < X_LIMIT)
         layer_ok = abs(mse_model[k] - mse_ref[k]) <= MSE_BOUND
-        note = "" if inside else " (float x beyond 8)"
+        note = "" if inside else " (float x beyond the range of x)"
         if d[k] > 1e-9 and inside and err_db > ERROR_BOUND_DB:
             note = f" (x error above {ERROR_BOUND_DB:.0f} dB)"
             loose.append(f"{task['name']}, layer {k}: {err_db:.1f} dB")

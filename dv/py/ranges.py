@@ -34,7 +34,7 @@ FORMATS = [
     ("X", 8, "signed 8"),
     ("weight", 19, "unsigned 18, 8 fraction bits"),
     ("acc", 0, "signed, full width"),
-    ("x", 16, "signed 16, 12 fraction bits"),
+    ("x", 16, "signed 16, 8 fraction bits"),
     ("z", 0, "signed, 8 fraction bits of A"),
     ("t", 0, "signed, d1 - d0"),
     ("llr", 0, "before the clamp to -127 to 127"),
