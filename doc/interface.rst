@@ -95,7 +95,9 @@ APB protocol
 Every APB transfer completes without wait states: apb_pready_o is high in
 every access phase once the block is out of reset. A read, a push and a pop
 act on the state at the start of the access phase, so a record posted in the
-setup cycle of a pop can be popped by it. apb_pslverr_o is high in
+setup cycle of a pop can be popped by it. A write takes effect at the end of
+its access phase, and that cycle is the cycle of the write in the rules
+below. apb_pslverr_o is high in
 the access phase of a refused push, a pop from an empty completion queue and
 an access to an address outside the register map. A transfer with PSLVERR
 changes no state other than the sticky overflow bit. Reads of write-only
@@ -560,6 +562,8 @@ undefined. Reserved bits read as zero.
      - Killed by CTRL.SOFT_RESET
 
 A job's status is set by the first cause that kills it and never changes.
+An AXI error counts in the cycle after the R beat or B response that carries
+it is accepted, and ABORT and SOFT_RESET count in the cycle of their write.
 Causes that meet in one cycle are ranked: read error, write error,
 SOFT_RESET, ABORT. A read error and a write error of one job in the same
 cycle report the read and its address.

@@ -13,7 +13,8 @@ PYTHON ?= python3
 
 TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
-TB_SRCS := $(addprefix $(TB_DIR)/,main.cpp env.cpp axi_slave.cpp stimulus.cpp tests.cpp)
+TB_SRCS := $(addprefix $(TB_DIR)/,main.cpp env.cpp axi_slave.cpp stimulus.cpp scenario.cpp tests.cpp \
+  tests_meet.cpp tests_reset.cpp tests_mix.cpp)
 TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/oyx_model.h $(ROOT)/sw/oyx_regs.h
 MODEL_SRCS := $(MODEL_DIR)/oyx_model.cpp
 SIM_F := $(ROOT)/rtl/oyx_sim.f
@@ -94,3 +95,30 @@ list:
 
 clean:
 	rm -rf $(BUILD)
+
+# Coverage build: the same harness and sources with line and user coverage and
+# the cover points of oyx_cover.sv, in its own folder
+COV_BUILD ?= $(ROOT)/build/tb_cov
+COV_BIN := $(COV_BUILD)/rtl/oyx_tb
+COV_SV := $(TB_DIR)/oyx_cover.sv $(TB_DIR)/oyx_cover_scale.sv
+COV_VFLAGS := $(filter-out --Mdir $(BUILD)/rtl,$(VFLAGS)) --Mdir $(COV_BUILD)/rtl \
+  --coverage-line --coverage-user
+COV_RUN ?= $(COV_BUILD)/runs/$(TEST)
+
+.PHONY: coverage-build coverage-run
+
+coverage-build: $(COV_BIN)
+
+$(COV_BIN): $(RTL_SRCS) $(COV_SV) $(TB_SRCS) $(TB_HDRS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS) | $(SIM_F)
+	@echo "tb: verilating rtl/oyx_sim.f with coverage and the cover points"
+	@mkdir -p $(COV_BUILD)/rtl
+	cd $(ROOT) && $(VERILATOR) $(COV_VFLAGS) $(COV_SV) $(TB_SRCS) $(TB_DIR)/rtl_dut.cpp \
+	  $(MODEL_SRCS)
+
+# One test on the coverage build; the counts go to $(COV_RUN)/coverage_*.dat
+coverage-run:
+	@test -n "$(TEST)" || { echo "tb: FAIL, set TEST" >&2; exit 1; }
+	@test -x $(COV_BIN) || { echo "tb: FAIL, $(COV_BIN) is not built" >&2; exit 1; }
+	@mkdir -p $(COV_RUN)
+	@rm -f $(COV_RUN)/coverage_*.dat
+	cd $(COV_RUN) && $(COV_BIN) +test=$(TEST) $(ARGS) $(RUN_ARGS)

@@ -17,12 +17,21 @@ class ApbHost {
   // PSTRB and PPROT are ignored by the block, so they are random by default
   bool random_side_fields = true;
 
+  // Draw the same random numbers in every cycle, busy or not, so that a run
+  // repeats exactly when a test moves or adds an APB access
+  bool steady_draws = false;
+
   void start(bool write, uint16_t addr, uint32_t data) {
     write_ = write;
     addr_ = addr;
     data_ = data;
-    strb_ = random_side_fields ? static_cast<uint8_t>(rng_.below(16)) : 0xF;
-    prot_ = random_side_fields ? static_cast<uint8_t>(rng_.below(8)) : 0;
+    if (steady_draws) {
+      strb_ = static_cast<uint8_t>((addr ^ data ^ (data >> 9)) & 0xF);
+      prot_ = static_cast<uint8_t>((data >> 4) & 0x7);
+    } else {
+      strb_ = random_side_fields ? static_cast<uint8_t>(rng_.below(16)) : 0xF;
+      prot_ = random_side_fields ? static_cast<uint8_t>(rng_.below(8)) : 0;
+    }
     state_ = State::kSetup;
     waited_ = 0;
   }
@@ -47,6 +56,10 @@ class ApbHost {
   }
 
   void drive(Pins& pins) {
+    if (steady_draws) {
+      drive_steady(pins);
+      return;
+    }
     if (state_ == State::kIdle || state_ == State::kDone) {
       pins.psel = 0;
       pins.penable = 0;
@@ -89,6 +102,22 @@ class ApbHost {
 
  private:
   enum class State { kIdle, kSetup, kAccess, kDone };
+
+  void drive_steady(Pins& pins) {
+    const uint8_t write = static_cast<uint8_t>(rng_.below(2));
+    const uint16_t addr = static_cast<uint16_t>(rng_.below(4096));
+    const uint32_t data = rng_.u32();
+    const bool idle = state_ == State::kIdle || state_ == State::kDone;
+    pins.psel = idle ? 0 : 1;
+    pins.penable = state_ == State::kAccess ? 1 : 0;
+    pins.pwrite = idle ? write : (write_ ? 1 : 0);
+    pins.paddr = idle ? addr : addr_;
+    pins.pwdata = idle || !write_ ? data : data_;
+    if (!idle) {
+      pins.pstrb = strb_;
+      pins.pprot = prot_;
+    }
+  }
 
   Rng& rng_;
   Log& log_;

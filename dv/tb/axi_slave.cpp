@@ -143,6 +143,9 @@ void AxiSlave::accept_read(const AddrSnapshot& request, uint64_t cycle) {
     log_.error(fmt("%d read bursts outstanding, limit %d", reads_outstanding_,
                    kMaxReadsOutstanding));
   }
+  if (on_read_request) {
+    on_read_request(request.id, request.addr, request.len, cycle);
+  }
   const int wait = latency(profile.read_latency_min, profile.read_latency_max);
   read_queues_[request.id & 15].push_back(
       ReadBurst{request.id, request.addr, request.len, 0, cycle + static_cast<uint64_t>(wait), false});
@@ -296,6 +299,9 @@ void AxiSlave::sample(const Pins& pins, uint64_t cycle, bool in_reset) {
   if (r_active_ && pins.rready) {
     ReadBurst& burst = read_queues_[r_id_].front();
     ++stats.read_beats;
+    if (on_read_beat) {
+      on_read_beat(r_id_, beat_addr(burst.addr, burst.next_beat), r_resp_, cycle);
+    }
     if (r_resp_ != kRespOkay && !burst.failed) {
       burst.failed = true;
       error_events.push_back(ErrorEvent{true, burst.addr, r_resp_, cycle});
@@ -310,6 +316,9 @@ void AxiSlave::sample(const Pins& pins, uint64_t cycle, bool in_reset) {
 
   // Write response
   if (b_active_ && pins.bready) {
+    if (on_write_response) {
+      on_write_response(writes_.front().addr, writes_.front().len, writes_.front().resp, cycle);
+    }
     if (writes_.front().resp != kRespOkay) {
       error_events.push_back(
           ErrorEvent{false, writes_.front().addr, writes_.front().resp, cycle});

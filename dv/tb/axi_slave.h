@@ -80,6 +80,12 @@ class AxiSlave {
   // Called for every byte a write response commits
   std::function<void(uint32_t, uint8_t)> on_commit;
 
+  // Called for every accepted read burst, read beat and write response, with
+  // the cycle of the handshake, so that a test can place a request on it
+  std::function<void(uint8_t id, uint32_t addr, int len, uint64_t cycle)> on_read_request;
+  std::function<void(uint8_t id, uint32_t addr, uint8_t resp, uint64_t cycle)> on_read_beat;
+  std::function<void(uint32_t addr, int len, uint8_t resp, uint64_t cycle)> on_write_response;
+
   // Cycles after reset in which RREADY or BREADY may still be low; the
   // interface specification allows none, and one test checks exactly that
   int ready_grace = 1;

@@ -237,6 +237,31 @@ bool Env::push(int index, bool expect_accept, bool write_window) {
   return !refused;
 }
 
+void Env::accepted(int index) {
+  Job& job = jobs[index];
+  job.pushed = true;
+  job.push_cycle = cycle_;
+  order_.push_back(index);
+}
+
+void Env::popped(const uint32_t words[8]) {
+  if (order_.empty()) {
+    log.error("a record was popped with no record due");
+    throw TestAbort();
+  }
+  Job& job = jobs[order_.front()];
+  std::copy(words, words + 8, job.record);
+  job.popped = true;
+  job.pop_cycle = cycle_;
+  compare_record(job, words);
+  order_.pop_front();
+  if (visible_ > 0) {
+    --visible_;
+  }
+  log.info(fmt("record tag %u status %u cycles %u (%s), popped by the test", words[0] & 0xFFFF,
+               (words[0] >> 16) & 0xF, words[5], job.spec.describe().c_str()));
+}
+
 int Env::check_job_memory(int index, const std::string& when) {
   const Job& job = jobs[index];
   int mismatches = 0;
@@ -330,7 +355,7 @@ int Env::observe() {
   const int jobs_active = status_jobs_active(status);
   const int sum = status_desc_level(status) + jobs_active + level;
   const int due = static_cast<int>(order_.size());
-  if ((status_busy(status) != 0) != (jobs_active > 0) || jobs_active > 4 || sum > due ||
+  if ((status_busy(status) != 0) != (jobs_active > 0) || jobs_active > kQueueEntries || sum > due ||
       (strict_levels && sum < due - 1)) {
     const uint32_t entries = read(kRegEntries);
     log.error(fmt("STATUS 0x%08x (ENTRIES %u) is inconsistent with %d descriptors pushed and "

@@ -144,6 +144,11 @@ class Env {
   uint32_t window(int slot) const { return 0x10000000u + static_cast<uint32_t>(slot) * 0x1000000u; }
   uint32_t next_window() { return window(windows_used_++); }
 
+  // Account for a DESC_PUSH or CMPL_POP that the test wrote itself; popped()
+  // compares the record that the test read before the pop
+  void accepted(int job);
+  void popped(const uint32_t words[8]);
+
   // Read STATUS and check the memory of every job whose record became visible
   int observe();
   // Read, compare and pop the oldest record

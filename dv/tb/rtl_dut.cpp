@@ -1,6 +1,7 @@
 // Verilated RTL behind the pins
 
 #include <memory>
+#include <string>
 
 #include "Voyx_top.h"
 #include "pins.h"
@@ -8,6 +9,9 @@
 
 #if VM_TRACE
 #include "verilated_fst_c.h"
+#endif
+#if VM_COVERAGE
+#include "verilated_cov.h"
 #endif
 
 namespace tb {
@@ -34,7 +38,14 @@ class RtlDut : public Dut {
   }
 
   ~RtlDut() override {
+    Verilated::threadContextp(context_.get());
     top_->final();
+#if VM_COVERAGE
+    // Write the counts of a coverage build to the working directory, one file
+    // per model, because a test can build several
+    static int written = 0;
+    context_->coveragep()->write("coverage_" + std::to_string(written++) + ".dat");
+#endif
 #if VM_TRACE
     if (trace_) {
       trace_->close();
@@ -43,6 +54,9 @@ class RtlDut : public Dut {
   }
 
   void drive(Pins& p) override {
+    // A test can hold several blocks, and assertion messages go to the
+    // context of the calling thread
+    Verilated::threadContextp(context_.get());
     top_->rst_ni = p.rst_n;
     top_->apb_psel_i = p.psel;
     top_->apb_penable_i = p.penable;
@@ -103,6 +117,7 @@ class RtlDut : public Dut {
   }
 
   void clock(Pins&) override {
+    Verilated::threadContextp(context_.get());
     top_->clk_i = 1;
     top_->eval();
     dump();

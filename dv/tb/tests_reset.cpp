@@ -1,0 +1,494 @@
+// Top-level tests of resets, soft resets, full queues and early aborts
+
+#include <map>
+#include <memory>
+
+#include "scenario.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kTimeout = kScenarioJobTimeout;
+constexpr uint32_t kWindowMask = 0xFF000000u;
+
+uint32_t status_word(int desc_level, int jobs_active, int cmpl_level) {
+  return static_cast<uint32_t>(desc_level) << 8 | static_cast<uint32_t>(jobs_active) << 16 |
+         static_cast<uint32_t>(cmpl_level) << 24 | (jobs_active > 0 ? OYX_STATUS_BUSY : 0u);
+}
+
+// A one-PRB job that finishes quickly
+JobSpec short_spec(Env& env) {
+  return job_shape(2, 1 + static_cast<int>(env.rng.below(2)), 2, 1,
+                   static_cast<int>(env.rng.below(kNumPrb)), 1);
+}
+
+// A job that keeps the block busy for many thousand cycles
+JobSpec long_spec(Env& env) {
+  return job_shape(2, 2, 4, 14, static_cast<int>(env.rng.below(kNumPrb - 30)), 30, 7);
+}
+
+void wait_writes(Env& env, uint64_t beats) {
+  wait_for(env, [&env, beats]() { return env.axi.stats.write_beats >= beats; }, kTimeout,
+           fmt("%llu write beats", static_cast<unsigned long long>(beats)));
+}
+
+// Registers that a reset returns to their reset values
+void expect_reset_values(Env& env, const std::string& when) {
+  env.expect_reg(kRegCtrl, 0, when + ", CTRL");
+  env.expect_reg(kRegStatus, 0, when + ", STATUS");
+  env.expect_reg(kRegIrqStatus, 0, when + ", IRQ_STATUS");
+  env.expect_reg(kRegIrqEnable, 0, when + ", IRQ_ENABLE");
+  env.expect_reg(kRegEntries, 0, when + ", ENTRIES");
+  env.expect_reg(kRegPerfCycles, 0, when + ", PERF_CYCLES");
+  env.expect_reg(kRegCmplBase, 0, when + ", CMPL0");
+}
+
+// Assert rst_ni for a few cycles and return in the first cycle after the internal reset ends
+void pulse_reset(Env& env, int cycles) {
+  env.set_reset(true);
+  env.run(static_cast<uint64_t>(cycles));
+  env.set_reset(false);
+  while (env.in_reset()) {
+    env.tick();
+  }
+  env.forget_pending();
+}
+
+}  // namespace
+
+// A push while SOFT_RESET_ACTIVE is set is refused
+
+TB_TEST(soft_reset_refuse_push, 4000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  std::vector<int> started;
+  for (int count = 0; count < 2; ++count) {
+    started.push_back(add_placed(env, long_spec(env)));
+    env.push(started.back());
+  }
+  wait_status(
+      env, [](uint32_t status) { return status_jobs_active(status) == 2; }, kTimeout,
+      "two started jobs");
+  wait_writes(env, 4);
+
+  env.log.info("disabling and queueing three descriptors");
+  env.write(kRegCtrl, 0);
+  std::vector<int> queued;
+  for (int count = 0; count < 3; ++count) {
+    queued.push_back(add_placed(env, short_spec(env)));
+    env.push(queued.back());
+  }
+  env.expect_reg(kRegStatus, status_word(3, 2, 0), "STATUS before the soft reset");
+
+  env.log.info("soft reset, then pushes while it is active");
+  env.write(kRegCtrl, kCtrlSoftReset);
+  for (const int job : started) {
+    env.expect_killed(job, oyx::kStatusSoftReset);
+  }
+  for (const int job : queued) {
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+  }
+  const int refused = add_placed(env, short_spec(env));
+  for (int attempt = 0; attempt < 3; ++attempt) {
+    env.push(refused, false);
+  }
+  const uint32_t during = env.read(kRegStatus);
+  if ((during & OYX_STATUS_SOFT_RESET_ACTIVE) == 0) {
+    env.log.error(fmt("SOFT_RESET_ACTIVE cleared before the pushes were checked (STATUS 0x%08x)",
+                      during));
+  }
+  const int due =
+      status_desc_level(during) + status_jobs_active(during) + status_cmpl_level(during);
+  if (due != 5) {
+    env.log.error(fmt("STATUS 0x%08x during the soft reset accounts for %d descriptors, expected 5",
+                      during, due));
+  }
+  env.expect_reg(kRegEntries, 5, "ENTRIES after refused pushes");
+  env.expect_reg(kRegIrqStatus, kIrqOverflow, "OVERFLOW after refused pushes", kIrqOverflow);
+
+  env.log.info("every accepted descriptor completes once");
+  env.wait_all(kTimeout, "records of the soft reset");
+  wait_soft_reset_done(env);
+  env.run(200);
+  env.expect_reg(kRegStatus, 0, "STATUS after the soft reset");
+  env.expect_reg(kRegEntries, 0, "ENTRIES after the soft reset");
+  env.expect_reg(kRegIrqStatus, kIrqDone | kIrqError | kIrqOverflow | kIrqSoftResetDone,
+                 "IRQ_STATUS after the soft reset");
+  env.expect_reg(kRegCtrl, 0, "CTRL after the soft reset");
+
+  env.log.info("the refused descriptor runs after the soft reset");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.push(refused);
+  env.wait_all(kTimeout, "job after the soft reset");
+  run_job_list(env, {job_shape(3, 3, 6, 12, 100, 3, 4)}, "second job after the soft reset");
+}
+
+// A push in the first cycles after the end of a soft reset
+
+TB_TEST(soft_reset_first_cycle, 4000000) {
+  const JobSpec victim = long_spec(env);
+  const JobSpec next = job_shape(2, 2, 4, 5, static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
+  struct Outcome {
+    uint64_t edge = 0;
+    uint64_t window_done = 0;
+    bool refused = false;
+    uint32_t status = 0;
+  };
+  // access_at < 0 runs the probe; read_status reads STATUS instead of pushing
+  auto scenario = [&](int64_t access_at, bool read_status, Outcome& out) {
+    return [&victim, &next, &out, access_at, read_status](Env& run) {
+      run.write(kRegIrqEnable, kIrqSoftResetDone);
+      run.write(kRegCtrl, kCtrlEnable);
+      const int first = add_placed(run, victim);
+      run.push(first);
+      wait_writes(run, 4);
+      IrqWatch watch(run);
+      run.write(kRegCtrl, kCtrlEnable | kCtrlSoftReset);
+      run.expect_killed(first, oyx::kStatusSoftReset);
+      const int second = add_placed(run, next);
+      write_window(run, second);
+      out.window_done = run.cycle();
+      if (access_at >= 0 && read_status) {
+        out.status = read_at(run, static_cast<uint64_t>(access_at), kRegStatus);
+      } else if (access_at >= 0) {
+        write_at(run, static_cast<uint64_t>(access_at), kRegDescPush, 0, &out.refused);
+        if (!out.refused) {
+          run.accepted(second);
+        }
+      }
+      out.edge = watch.wait(kTimeout, "end of the soft reset");
+      run.wait_all(kTimeout, "records");
+      if (access_at < 0 || read_status || out.refused) {
+        wait_soft_reset_done(run);
+        run.push(second);
+        run.wait_all(kTimeout, "job after the soft reset");
+      }
+    };
+  };
+
+  Outcome probe;
+  if (!replay(env, "probe without an access", scenario(-1, false, probe))) {
+    return;
+  }
+  const uint64_t end = probe.edge;
+  env.log.info(fmt("the soft reset ends at the edge of cycle %llu; the window is written by %llu",
+                   static_cast<unsigned long long>(end),
+                   static_cast<unsigned long long>(probe.window_done)));
+  if (probe.window_done + 2 > end) {
+    env.log.error("the soft reset ends before the window is written; the test needs a longer job");
+    return;
+  }
+
+  // The push of cycle `end` still sees SOFT_RESET_ACTIVE
+  for (const int offset : {-1, 0, 1, 2}) {
+    Outcome out;
+    const uint64_t at = end + offset;
+    replay(env, fmt("push with its access phase %+d cycles from the end", offset),
+           scenario(static_cast<int64_t>(at), false, out));
+    const bool want_refused = offset <= 0;
+    if (out.refused != want_refused || out.edge != end) {
+      env.log.error(fmt("push %+d cycles from the end of the soft reset: %s, end at %llu; "
+                        "expected %s",
+                        offset, out.refused ? "refused" : "accepted",
+                        static_cast<unsigned long long>(out.edge),
+                        want_refused ? "refused" : "accepted"));
+    }
+  }
+
+  // A read whose setup phase is the first cycle after the end
+  Outcome out;
+  replay(env, "STATUS read starting in the first cycle after the end",
+         scenario(static_cast<int64_t>(end + 2), true, out));
+  if (out.status != status_word(0, 0, 1)) {
+    env.log.error(fmt("STATUS in the first cycle after the soft reset reads 0x%08x, expected "
+                      "0x%08x",
+                      out.status, status_word(0, 0, 1)));
+  }
+}
+
+// SOFT_RESET with four jobs started, seven queued and five records unpopped
+
+TB_TEST(soft_reset_four_jobs, 8000000) {
+  env.write(kRegIrqEnable, kIrqSoftResetDone);
+  env.write(kRegCtrl, kCtrlEnable);
+  env.log.info("five records left unpopped");
+  for (int count = 0; count < 5; ++count) {
+    env.push(add_placed(env, short_spec(env)));
+  }
+  env.wait_level(5, kTimeout, "five short jobs");
+
+  env.log.info("four long jobs started and seven queued");
+  std::vector<int> started;
+  for (int count = 0; count < 4; ++count) {
+    JobSpec spec = long_spec(env);
+    spec.m = 1 + static_cast<int>(env.rng.below(4));
+    spec.n = 1 + static_cast<int>(env.rng.below(spec.m));
+    started.push_back(add_placed(env, spec));
+    env.push(started.back());
+  }
+  std::vector<int> queued;
+  for (int count = 0; count < 7; ++count) {
+    queued.push_back(add_placed(env, short_spec(env)));
+    env.push(queued.back());
+  }
+  wait_status(
+      env, [](uint32_t status) { return status == status_word(7, 4, 5); }, kTimeout,
+      "four started, seven queued and five records");
+  wait_writes(env, 8);
+  const int extra = add_placed(env, short_spec(env));
+  env.push(extra, false);
+
+  env.log.info("soft reset");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlSoftReset);
+  for (const int job : started) {
+    env.expect_killed(job, oyx::kStatusSoftReset);
+  }
+  for (const int job : queued) {
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+  }
+  const uint32_t during = env.read(kRegStatus);
+  if ((during & OYX_STATUS_SOFT_RESET_ACTIVE) == 0) {
+    env.log.error(fmt("SOFT_RESET_ACTIVE is not set after the soft reset (STATUS 0x%08x)", during));
+  }
+  env.push(extra, false);
+  wait_soft_reset_done(env);
+  env.expect_reg(kRegStatus, status_word(0, 0, 16), "STATUS after the soft reset");
+  env.expect_reg(kRegEntries, 16, "ENTRIES after the soft reset");
+  env.expect_reg(kRegIrqStatus, kIrqSoftResetDone, "SOFT_RESET_DONE", kIrqSoftResetDone);
+
+  env.log.info("sixteen records in push order");
+  env.wait_all(kTimeout, "sixteen records");
+  env.push(extra);
+  env.wait_all(kTimeout, "job after the soft reset");
+  run_job_list(env, {job_shape(8, 8, 8, 2, 5, 2, 1), job_shape(4, 3, 4, 12, 200, 3)},
+               "jobs after the soft reset");
+}
+
+// rst_ni in the middle of a write burst, with no read in flight
+
+TB_TEST(reset_mid_write_burst, 4000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  env.submit([&]() {
+    JobSpec spec = job_shape(4, 4, 6, 14, static_cast<int>(env.rng.below(kNumPrb - 6)), 6);
+    place(spec, env.next_window(), env.rng, LlrLayout::kPackedPrbMajor);
+    return spec;
+  }());
+  env.log.info("waiting for a write burst in progress with no read outstanding");
+  wait_for(
+      env,
+      [&env]() {
+        return env.pins.wvalid && env.pins.wready && !env.pins.wlast &&
+               env.axi.reads_outstanding() == 0 && env.axi.stats.read_bursts > 0;
+      },
+      kTimeout, "a write burst with no read in flight");
+  env.log.info(fmt("reset in a write burst, %d write bursts outstanding",
+                   env.axi.writes_outstanding()));
+  pulse_reset(env, 3);
+
+  env.log.info("writing the window in the first cycle after reset");
+  const int next = add_placed(env, job_shape(4, 4, 6, 14, 30, 3));
+  env.push(next);
+  env.expect_reg(kRegEntries, 1, "ENTRIES after the first push");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_all(kTimeout, "job after reset");
+  run_job_list(env, {job_shape(2, 2, 2, 12, 7, 4, 6)}, "second job after reset");
+}
+
+// rst_ni in the middle of a read burst, before any write
+
+TB_TEST(reset_mid_read_burst, 4000000) {
+  env.write(kRegIrqEnable, 0xF);
+  env.write(kRegCtrl, kCtrlEnable);
+  env.submit([&]() {
+    JobSpec spec = job_shape(8, 8, 4, 12, static_cast<int>(env.rng.below(kNumPrb - 4)), 4, 6);
+    place(spec, env.next_window(), env.rng);
+    return spec;
+  }());
+  env.log.info("waiting for a read burst in progress with no write issued");
+  wait_for(
+      env,
+      [&env]() {
+        return env.pins.rvalid && env.pins.rready && !env.pins.rlast &&
+               env.axi.stats.write_bursts == 0 && env.axi.writes_outstanding() == 0;
+      },
+      kTimeout, "a read burst before any write");
+  env.log.info(fmt("reset in a read burst, %d read bursts outstanding",
+                   env.axi.reads_outstanding()));
+  pulse_reset(env, 2);
+
+  env.log.info("reading STATUS in the first cycle after reset");
+  env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
+  expect_reset_values(env, "after a reset in a read burst");
+  run_job_list(env, {job_shape(8, 8, 4, 12, 60, 3, 6), job_shape(3, 1, 8, 2, 60, 2)},
+               "jobs after reset");
+}
+
+// Flushed descriptors leave the queue and wait on the job side
+
+TB_TEST(flush_status_levels, 4000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  const int first = add_placed(env, long_spec(env));
+  env.push(first);
+  wait_status(
+      env, [](uint32_t status) { return status_jobs_active(status) == 1; }, kTimeout,
+      "started job");
+  env.write(kRegCtrl, 0);
+  std::vector<int> queued;
+  for (int count = 0; count < 3; ++count) {
+    queued.push_back(add_placed(env, short_spec(env)));
+    env.push(queued.back());
+  }
+  env.expect_reg(kRegStatus, status_word(3, 1, 0), "STATUS before the flush");
+  env.write(kRegCtrl, kCtrlFlush);
+  for (const int job : queued) {
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+  }
+  env.expect_reg(kRegStatus, status_word(0, 4, 0), "STATUS after the flush");
+  env.run(100);
+  env.expect_reg(kRegStatus, status_word(0, 4, 0), "STATUS 100 cycles after the flush");
+  env.expect_reg(kRegEntries, 4, "ENTRIES after the flush");
+  env.write(kRegCtrl, kCtrlAbort);
+  env.expect_killed(first, oyx::kStatusAborted);
+  env.wait_all(kTimeout, "aborted and flushed");
+
+  env.log.info("the same through a soft reset");
+  env.write(kRegCtrl, kCtrlEnable);
+  const int second = add_placed(env, long_spec(env));
+  env.push(second);
+  wait_status(
+      env, [](uint32_t status) { return status_jobs_active(status) == 1; }, kTimeout,
+      "started job");
+  env.write(kRegCtrl, 0);
+  queued.clear();
+  for (int count = 0; count < 2; ++count) {
+    queued.push_back(add_placed(env, short_spec(env)));
+    env.push(queued.back());
+  }
+  env.write(kRegCtrl, kCtrlSoftReset);
+  env.expect_killed(second, oyx::kStatusSoftReset);
+  for (const int job : queued) {
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+  }
+  env.expect_reg(kRegStatus, status_word(0, 3, 0) | OYX_STATUS_SOFT_RESET_ACTIVE,
+                 "STATUS after the soft reset");
+  env.wait_all(kTimeout, "soft reset records");
+  wait_soft_reset_done(env);
+  run_job_list(env, {job_shape(2, 2, 6, 12, 3, 4)}, "job after the flushes");
+}
+
+// Full queue and unpopped records, then a refused push, FLUSH and SOFT_RESET
+
+TB_TEST(limits_flush_soft_reset, 8000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  env.log.info("five records left unpopped and two long jobs started");
+  for (int count = 0; count < 5; ++count) {
+    env.push(add_placed(env, short_spec(env)));
+  }
+  env.wait_level(5, kTimeout, "five short jobs");
+  std::vector<int> started;
+  for (int count = 0; count < 2; ++count) {
+    started.push_back(add_placed(env, long_spec(env)));
+    env.push(started.back());
+  }
+  wait_status(
+      env, [](uint32_t status) { return status == status_word(0, 2, 5); }, kTimeout,
+      "two started jobs");
+  wait_writes(env, 4);
+
+  env.log.info("disabled, nine descriptors queued, one of them invalid");
+  env.write(kRegCtrl, 0);
+  std::vector<int> queued;
+  for (int count = 0; count < 9; ++count) {
+    JobSpec spec = short_spec(env);
+    if (count == 4) {
+      spec.prb_count = 0;
+    }
+    queued.push_back(add_placed(env, spec));
+    env.push(queued.back());
+  }
+  env.expect_reg(kRegEntries, 16, "ENTRIES with every entry in use");
+  env.expect_reg(kRegStatus, status_word(9, 2, 5), "STATUS with every entry in use");
+  const int extra = add_placed(env, job_shape(4, 2, 6, 12, 77, 3));
+  env.push(extra, false);
+  env.expect_reg(kRegIrqStatus, kIrqOverflow, "OVERFLOW after a push to a full queue",
+                 kIrqOverflow);
+  env.write(kRegIrqStatus, kIrqOverflow);
+
+  env.log.info("flush: the queued descriptors wait behind the started jobs");
+  env.write(kRegCtrl, kCtrlFlush);
+  for (const int job : queued) {
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+  }
+  const uint32_t flushed = env.read(kRegStatus);
+  if (status_desc_level(flushed) + status_jobs_active(flushed) != 11 ||
+      status_cmpl_level(flushed) != 5) {
+    env.log.error(fmt("STATUS after the flush reads 0x%08x, expected eleven descriptors due and "
+                      "five records",
+                      flushed));
+  }
+  env.expect_reg(kRegEntries, 16, "ENTRIES after the flush");
+  env.push(extra, false);
+
+  env.log.info("soft reset");
+  env.write(kRegCtrl, kCtrlSoftReset);
+  for (const int job : started) {
+    env.expect_killed(job, oyx::kStatusSoftReset);
+  }
+  wait_soft_reset_done(env);
+  env.expect_reg(kRegStatus, status_word(0, 0, 16), "STATUS after the soft reset");
+  env.expect_reg(kRegEntries, 16, "ENTRIES after the soft reset");
+  env.push(extra, false);
+  env.expect_reg(kRegIrqStatus, kIrqOverflow, "OVERFLOW after a push with sixteen records",
+                 kIrqOverflow);
+
+  env.log.info("one pop frees one entry");
+  env.pop_record();
+  env.push(extra);
+  env.expect_reg(kRegEntries, 16, "ENTRIES after the pop and push");
+  env.push(add_placed(env, short_spec(env)), false);
+  for (int count = 0; count < 15; ++count) {
+    env.pop_record();
+  }
+  env.expect_reg(kRegStatus, status_word(1, 0, 0), "STATUS with the last descriptor queued");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_all(kTimeout, "job after the limits");
+}
+
+// ABORT reaches a started job that has issued nothing
+
+TB_TEST(abort_before_issue, 8000000) {
+  // Kept alive by the observer, which stays installed until the end of the test
+  auto reads = std::make_shared<std::map<uint32_t, int>>();
+  env.axi.on_read_request = [reads](uint8_t, uint32_t addr, int, uint64_t) {
+    ++(*reads)[addr & kWindowMask];
+  };
+  env.write(kRegCtrl, kCtrlEnable);
+  const int first = add_placed(env, job_shape(8, 8, 8, 14, 40, 30, 7));
+  const int second = add_placed(env, job_shape(2, 2, 2, 2, 41, 2));
+  const uint32_t second_window = env.jobs[second].spec.h_base & kWindowMask;
+  env.push(first);
+  env.push(second);
+  wait_status(
+      env, [](uint32_t status) { return status_jobs_active(status) == 2; }, kTimeout,
+      "both jobs started");
+  wait_writes(env, 4);
+  if ((*reads)[second_window] != 0) {
+    env.log.error(fmt("the second job issued %d reads before the abort; the first job is too short",
+                      (*reads)[second_window]));
+  }
+
+  env.log.info("aborting both jobs");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+  env.expect_killed(first, oyx::kStatusAborted);
+  env.expect_killed(second, oyx::kStatusAborted);
+  env.wait_all(kTimeout, "aborted jobs");
+  if ((*reads)[second_window] != 0) {
+    env.log.error(fmt("the second job issued %d reads after it was aborted",
+                      (*reads)[second_window]));
+  }
+  run_job_list(env, {job_shape(8, 8, 8, 3, 40, 2, 1), job_shape(2, 2, 2, 2, 41, 2)},
+               "jobs after the abort");
+}
+
+}  // namespace tb
