@@ -83,6 +83,9 @@ module oyx_regs
   logic [CountW-1:0] perf_cycles_q;
   logic [CountW-1:0] perf_qr_busy_q;
   logic [CountW-1:0] perf_eq_busy_q;
+  logic [CountW-1:0] perf_cycles_next;
+  logic [CountW-1:0] perf_qr_busy_next;
+  logic [CountW-1:0] perf_eq_busy_next;
 
   // Per-entry interrupt requests, indexed in push order
   logic window_irq_q;
@@ -165,9 +168,9 @@ module oyx_regs
           write_kind = ACC_IRQ_ENABLE;
         end
         RegEntries: read_data[LevelW-1:0] = entries_q;
-        RegPerfCycles: read_data = perf_cycles_q;
-        RegPerfQrBusy: read_data = perf_qr_busy_q;
-        RegPerfEqBusy: read_data = perf_eq_busy_q;
+        RegPerfCycles: read_data = perf_cycles_next;
+        RegPerfQrBusy: read_data = perf_qr_busy_next;
+        RegPerfEqBusy: read_data = perf_eq_busy_next;
         RegDescPush: begin
           if ((entries_q == FullLevel) || soft_reset_active_d) begin
             write_kind  = ACC_REFUSED;
@@ -298,7 +301,14 @@ module oyx_regs
   end
 
   assign clear_o = clear_q;
-  assign irq_o   = irq_q;
+  assign irq_o = irq_q;
+
+  // Read the counters with the count of the setup cycle, as STATUS is read.
+  // A clear never meets a read's setup cycle, because APB carries one transfer
+  // at a time, and the sums are the ones below, so synthesis merges them.
+  assign perf_cycles_next = perf_cycles_q + CountW'(jobs_active_i != '0);
+  assign perf_qr_busy_next = perf_qr_busy_q + CountW'(qr_busy_i);
+  assign perf_eq_busy_next = perf_eq_busy_q + CountW'(eq_busy_i);
 
   // Count busy cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin

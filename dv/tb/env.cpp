@@ -355,8 +355,8 @@ int Env::observe() {
   const int jobs_active = status_jobs_active(status);
   const int sum = status_desc_level(status) + jobs_active + level;
   const int due = static_cast<int>(order_.size());
-  if ((status_busy(status) != 0) != (jobs_active > 0) || jobs_active > kQueueEntries || sum > due ||
-      (strict_levels && sum < due - 1)) {
+  if ((status_busy(status) != 0) != (jobs_active > 0) || jobs_active > kMaxJobsActive ||
+      sum > due || (strict_levels && sum < due - 1)) {
     const uint32_t entries = read(kRegEntries);
     log.error(fmt("STATUS 0x%08x (ENTRIES %u) is inconsistent with %d descriptors pushed and "
                   "not popped",

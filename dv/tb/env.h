@@ -53,6 +53,7 @@ constexpr uint32_t kIrqOverflow = OYX_IRQ_OVERFLOW;
 constexpr uint32_t kIrqSoftResetDone = OYX_IRQ_SOFT_RESET_DONE;
 
 constexpr int kQueueEntries = OYX_QUEUE_DEPTH;
+constexpr int kMaxJobsActive = OYX_MAX_JOBS_ACTIVE;
 
 inline int status_busy(uint32_t status) { return status & OYX_STATUS_BUSY; }
 inline int status_desc_level(uint32_t status) {

@@ -162,7 +162,7 @@ TB_TEST(meet_abort_post, 4000000) {
   }
 }
 
-// ABORT or SOFT_RESET in the cycle of an AXI error response of the same job
+// ABORT or SOFT_RESET in the cycle in which an AXI error of the same job counts
 
 namespace {
 
@@ -211,14 +211,18 @@ void kill_meets_error(Env& env, uint32_t command, bool write_error,
     target = traffic.reads[index];
     range = read_error_at(target, resp);
   }
-  const uint64_t error_edge = target.cycle;
-  env.log.info(fmt("%s error on 0x%08x at the edge of cycle %llu", write_error ? "write" : "read",
-                   target.addr, static_cast<unsigned long long>(error_edge)));
+  // The error counts in the cycle after its handshake, and the write in its access phase
+  const uint64_t handshake = target.cycle;
+  const uint64_t counted = handshake + 1;
+  env.log.info(fmt("%s error on 0x%08x, accepted in cycle %llu, counts in cycle %llu",
+                   write_error ? "write" : "read", target.addr,
+                   static_cast<unsigned long long>(handshake),
+                   static_cast<unsigned long long>(counted)));
 
   for (const int offset : offsets) {
-    const uint64_t at = error_edge + offset;
+    const uint64_t at = counted + offset;
     const int want = offset < 0 ? kill_status : error_status;
-    replay(env, fmt("CTRL 0x%02x at %s from the error", command, edge_text(at, error_edge).c_str()),
+    replay(env, fmt("CTRL 0x%02x at %s from the error", command, edge_text(at, counted).c_str()),
            [&](Env& run) {
              run.axi.add_error(range);
              run.write(kRegCtrl, kCtrlEnable);
@@ -228,11 +232,11 @@ void kill_meets_error(Env& env, uint32_t command, bool write_error,
              run.expect_killed(job, want);
              run.wait_all(kTimeout, "killed job");
              const ErrorEvent* event = first_error(run, run.window(0), !write_error);
-             if (event == nullptr || event->cycle != error_edge) {
+             if (event == nullptr || event->cycle != handshake) {
                run.log.error(fmt("the run did not repeat the probe: error response at cycle %lld, "
                                  "expected %llu",
                                  event ? static_cast<long long>(event->cycle) : -1LL,
-                                 static_cast<unsigned long long>(error_edge)));
+                                 static_cast<unsigned long long>(handshake)));
              }
              if (command & kCtrlSoftReset) {
                wait_soft_reset_done(run);
@@ -253,8 +257,8 @@ TB_TEST(meet_soft_reset_read_error, 4000000) { kill_meets_error(env, kCtrlSoftRe
 
 TB_TEST(meet_soft_reset_write_error, 4000000) { kill_meets_error(env, kCtrlSoftReset, true); }
 
-// ABORT and SOFT_RESET in one write rank SOFT_RESET first; the error cycle itself is
-// covered by the tests above
+// ABORT and SOFT_RESET in one write rank SOFT_RESET first; the cycle in which the error
+// counts is covered by the tests above
 TB_TEST(meet_abort_soft_reset, 4000000) {
   kill_meets_error(env, kCtrlAbort | kCtrlSoftReset, false, {-1, 1});
 }
@@ -357,7 +361,8 @@ TB_TEST(meet_perf_clear, 4000000) {
   env.log.info(fmt("BUSY ends with the posting at cycle %llu; PERF_CYCLES without a clear is %u",
                    static_cast<unsigned long long>(post), probe.counters[0]));
 
-  // STATUS around the posting: the record is always in exactly one of the two levels
+  // STATUS around the posting. A read sees the state at the start of its access phase, so
+  // the record shows in CMPL_LEVEL from the read whose access phase follows the posting.
   for (const int offset : {-1, 0, 1, 2}) {
     const uint64_t at = post + offset;
     Outcome out;
@@ -366,14 +371,17 @@ TB_TEST(meet_perf_clear, 4000000) {
     env.log.info(fmt("STATUS with its access phase at %s from the posting reads 0x%08x",
                      edge_text(at, post).c_str(), out.status));
     const int jobs = status_jobs_active(out.status);
-    if (jobs + status_cmpl_level(out.status) != 1 || (out.status & OYX_STATUS_BUSY) != (jobs > 0)) {
-      env.log.error(fmt("STATUS at %s from the posting reads 0x%08x, the job is not in exactly "
-                        "one of JOBS_ACTIVE and CMPL_LEVEL",
-                        edge_text(at, post).c_str(), out.status));
+    const int want_jobs = offset <= 0 ? 1 : 0;
+    if (jobs != want_jobs || status_cmpl_level(out.status) != 1 - want_jobs ||
+        (out.status & OYX_STATUS_BUSY) != static_cast<uint32_t>(want_jobs)) {
+      env.log.error(fmt("STATUS at %s from the posting reads 0x%08x, expected the job in %s",
+                        edge_text(at, post).c_str(), out.status,
+                        want_jobs ? "JOBS_ACTIVE with BUSY set" : "CMPL_LEVEL with BUSY clear"));
     }
   }
 
-  // PERF_CYCLES counts the busy cycles after the clear, up to and including the posting cycle
+  // Clear with the access phase in cycle `at`. The count of that cycle is lost, so PERF_CYCLES
+  // counts the busy cycles from at + 1 up to and including the posting cycle.
   std::vector<Outcome> outcomes;
   const std::vector<uint64_t> edges = {early, early + 1, post - 1, post, post + 1};
   for (const uint64_t at : edges) {

@@ -324,7 +324,35 @@ TB_TEST(reset_mid_read_burst, 4000000) {
                "jobs after reset");
 }
 
-// Flushed descriptors leave the queue and wait on the job side
+// Flushed descriptors stay in DESC_LEVEL until the killed job ahead of them has posted
+
+namespace {
+
+// Poll STATUS until every record is posted, without popping. While the killed job
+// drains, exactly the flushed descriptors are queued and only the killed job is active.
+void expect_flush_drain(Env& env, int flushed, uint32_t flags) {
+  const uint32_t draining = status_word(flushed, 1, 0) | flags;
+  bool reported = false;
+  wait_status(
+      env,
+      [&](uint32_t status) {
+        const int jobs = status_jobs_active(status);
+        const int cmpl = status_cmpl_level(status);
+        const int due = status_desc_level(status) + cmpl;
+        const bool wrong = jobs > 1 || (jobs == 1 && status != draining) ||
+                           (jobs == 0 && (cmpl == 0 || due > flushed + 1));
+        if (wrong && !reported) {
+          reported = true;
+          env.log.error(fmt("STATUS reads 0x%08x while %d flushed descriptors wait for the killed "
+                            "job, expected 0x%08x until it posts, then no active job",
+                            status, flushed, draining));
+        }
+        return cmpl == flushed + 1;
+      },
+      kTimeout, "records of the killed job and the flushed descriptors");
+}
+
+}  // namespace
 
 TB_TEST(flush_status_levels, 4000000) {
   env.write(kRegCtrl, kCtrlEnable);
@@ -344,12 +372,13 @@ TB_TEST(flush_status_levels, 4000000) {
   for (const int job : queued) {
     env.jobs[job].expected_status = oyx::kStatusFlushed;
   }
-  env.expect_reg(kRegStatus, status_word(0, 4, 0), "STATUS after the flush");
+  env.expect_reg(kRegStatus, status_word(3, 1, 0), "STATUS after the flush");
   env.run(100);
-  env.expect_reg(kRegStatus, status_word(0, 4, 0), "STATUS 100 cycles after the flush");
+  env.expect_reg(kRegStatus, status_word(3, 1, 0), "STATUS 100 cycles after the flush");
   env.expect_reg(kRegEntries, 4, "ENTRIES after the flush");
   env.write(kRegCtrl, kCtrlAbort);
   env.expect_killed(first, oyx::kStatusAborted);
+  expect_flush_drain(env, 3, 0);
   env.wait_all(kTimeout, "aborted and flushed");
 
   env.log.info("the same through a soft reset");
@@ -370,8 +399,9 @@ TB_TEST(flush_status_levels, 4000000) {
   for (const int job : queued) {
     env.jobs[job].expected_status = oyx::kStatusFlushed;
   }
-  env.expect_reg(kRegStatus, status_word(0, 3, 0) | OYX_STATUS_SOFT_RESET_ACTIVE,
+  env.expect_reg(kRegStatus, status_word(2, 1, 0) | OYX_STATUS_SOFT_RESET_ACTIVE,
                  "STATUS after the soft reset");
+  expect_flush_drain(env, 2, OYX_STATUS_SOFT_RESET_ACTIVE);
   env.wait_all(kTimeout, "soft reset records");
   wait_soft_reset_done(env);
   run_job_list(env, {job_shape(2, 2, 6, 12, 3, 4)}, "job after the flushes");
