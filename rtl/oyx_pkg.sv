@@ -193,9 +193,9 @@ package oyx_pkg;
 
   typedef struct packed {
     slot_t slot;
-    logic is_noise;
-    logic last;
-    logic killed;
+    logic  is_noise;
+    logic  last;
+    logic  killed;
     beat_t data;
   } rd_beat_t;
 
@@ -304,7 +304,7 @@ package oyx_pkg;
   // Items from eq through demap to pack
   typedef enum logic {
     ITEM_SYMBOL = 1'b0,
-    ITEM_SINR = 1'b1
+    ITEM_SINR   = 1'b1
   } item_kind_e;
 
   typedef struct packed {
@@ -349,9 +349,9 @@ package oyx_pkg;
   typedef struct packed {
     slot_t slot;
     addr_t addr;
-    logic first;
-    logic last;
-    logic killed;
+    logic  first;
+    logic  last;
+    logic  killed;
     strb_t strb;
     beat_t data;
   } wr_beat_t;
