@@ -62,6 +62,10 @@ ranges:
 corners:
 	$(MAKE) --no-print-directory -C dv/py corners
 
-coverage formal synth pnr:
+# Line, branch and cover-point coverage over the top-level tests
+coverage:
+	scripts/coverage
+
+formal synth pnr:
 	@echo "$@: FAIL, this target is not implemented yet" >&2
 	@exit 1

@@ -1,0 +1,318 @@
+Test plan
+=========
+
+Oyonnax-MIMO is verified at the top level by a Verilator testbench that
+drives the APB port, models the shared memory behind the AXI port and checks
+every byte that the block writes against the bit-exact C++ model. The QR
+engine and the DMA also have testbenches of their own, the model is checked
+against NumPy and SciPy in floating point, and the ownership and queue rules
+are proved with SymbiYosys. This plan lists every feature and case that the
+requirements name, the test that covers it and the cover point that shows
+that the case was reached.
+
+Top-level tests are named as in ``dv/tb/tests.txt``, which also gives the seed
+of each run. Every run starts from random initial state with assertions on,
+and memory latency, ready gaps and write backpressure are random unless a test
+fixes them.
+
+Running the plan
+----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Command
+     - What it runs
+   * - ``make test``
+     - The unit testbenches in ``dv/unit/dma`` and ``dv/unit/qrd`` and every
+       top-level test of ``dv/tb/tests.txt``
+   * - ``make coverage``
+     - Every top-level test on a coverage build, then the line, branch and
+       cover-point report described below
+   * - ``make model``
+     - The model self-test against a double-precision QR and MMSE
+   * - ``make accuracy``, ``make corners``
+     - The model against floating point on random and corner channels
+   * - ``sby -f dv/formal/<name>.sby``
+     - One proof of ``dv/formal``, run from the repository root
+
+Coverage
+--------
+
+``make coverage`` builds the testbench a second time, in ``build/tb_cov``,
+with Verilator line and user coverage and with the cover points of
+``dv/tb/oyx_cover.sv`` and ``dv/tb/oyx_cover_scale.sv``, which are bound into
+the design. It runs the tests of ``dv/tb/tests.txt`` four at a time (set
+``COV_JOBS`` to change that), merges the counts with ``verilator_coverage``,
+and prints the figures for each RTL file and in total, then every cover point
+with the tests that hit it. The missed points and the annotated sources are
+left in ``build/cov``.
+
+Two figures are reported:
+
+* Lines are Verilator line points: one for each statement block, each arm of
+  an if, else if or else, and each case item.
+* Branches are Verilator branch points: both outcomes of every if and of
+  every conditional operator.
+
+Continuous assignments carry no points, and neither does a generate branch
+that no instance elaborates. The flop arrays of the RAM wrappers are such a
+branch, because every RAM of the block maps to macros. The instances and
+parameter sets of one module are merged, so a point counts as hit when any
+instance hits it.
+Only tests that pass are counted. A test listed in ``dv/known_issues.txt``
+that fails is reported and not counted, and it does not fail the target.
+
+The target fails when either figure is below 90%, when a cover point is not
+hit, when a test fails, or when an exclusion matches nothing.
+``dv/coverage_exclusions.txt`` lists the exclusions, each with its reason.
+They cover the simulation models of the RAM macros, the functions that run
+only at elaboration, and the arms that end in a return statement, which
+Verilator 5.052 never counts. The excluded points are listed in
+``build/cov/missed.txt``, so you can see what the figures leave out.
+
+Use cases
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 40 32
+
+   * - Case
+     - Tests
+     - Cover points
+   * - 1. Full slot in time: 273 PRBs, 8x8, 256-QAM, two occasions, at most
+       184,000 cycles, QR and equalizer busy at least 85%
+     - ``perf_slot``, under the acceptance profile
+     - ``full_slot_job``, ``ping_pong_overlap``, ``reads_8_outstanding``,
+       ``writes_8_outstanding``
+   * - 2. Equalized symbols within -40 dB of double-precision MMSE, LLR signs
+       on 99.9% of bits
+     - ``make accuracy``; every top-level job is bit-exact against the model
+     - None, the check is on the model
+   * - 3. Shape change at run time, M of 1 to 8, N of 1 to M, any PRB range
+       and noise, bit-exact
+     - ``mix_shapes``, ``mix_random_jobs``, ``b2b_2x2_then_1x1``,
+       ``b2b_4x2_then_2x2``, ``job_3x3_16qam``, ``job_4x4_64qam``,
+       ``job_8x8_256qam``, the ``job_2x2_*`` tests
+     - ``pair_cg.shape.mM_nN`` for all 36 shapes, ``pair_cg.qm.*``,
+       ``shape_change_in_flight``, ``four_jobs_active``, ``two_occasions``
+   * - 4. Per-layer SINR within 0.5 dB, unbiasing gain
+     - ``make accuracy``; ``job_sinr_layout`` and every job test check the
+       SINR reports bit for bit
+     - None, the check is on the model
+   * - 5. Recovery from SLVERR, DECERR, abort, an invalid descriptor and
+       reset, with a bit-exact job after each
+     - ``err_read_h``, ``err_read_noise``, ``err_read_iq``,
+       ``err_write_llr``, ``err_write_sinr``, ``abort_mid_job``,
+       ``abort_enabled``, ``abort_before_issue``, ``invalid_each_rule``,
+       ``reset_mid_job``
+     - ``read_slverr``, ``read_decerr``, ``write_slverr``,
+       ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
+       ``kill_with_writes_outstanding``
+
+Invariants
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Invariant
+     - Covered by
+   * - The two halves of Q stay orthonormal within the stated bound
+     - ``make model`` measures the worst deviation of Q from orthonormal
+       columns, and the RTL matches the model bit for bit in every job test
+   * - R stays upper triangular with a real, positive diagonal
+     - ``make model``, and the ``DiagonalPositive`` assertion of
+       ``oyx_qrd_chain`` in every test. R is not stored beyond its diagonal,
+       so the triangular part holds by construction.
+   * - Every RE writes exactly one LLR group, to its own address, once
+     - The memory check at the end of every top-level test counts the writes
+       of every byte and fails on a byte written twice or never
+   * - The equalizer never reads a filter bank that the QR side is writing
+     - The ``WriteOnlyQrBank`` and ``ReadOnlyEqBank`` assertions of
+       ``oyx_fbuf`` in every test, and ``dv/formal/job_banks.sby``
+
+Corner cases
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Case
+     - Tests
+     - Cover points
+   * - Rank-deficient H, a zero column or two equal columns, small noise
+     - ``corner_channels``, ``make corners``
+     - ``floored_task``
+   * - Noise variance programmed as zero
+     - ``corner_zero_noise``, ``corner_channels``
+     - ``zero_noise``, ``floored_task``
+   * - A column norm below the smallest scaling shift
+     - ``corner_singular_task``, ``corner_channels``
+     - ``singular_task``
+   * - A one-PRB job followed by a layer-count change
+     - ``b2b_one_prb_layer_change``, ``corner_one_prb_layers``
+     - ``one_prb_then_layer_change``
+   * - An AXI error in mid-slot
+     - ``err_slot_8x8_read``, ``err_slot_8x8_write``,
+       ``err_slot_8x8_last_write``
+     - ``error_mid_job``, ``error_after_kill``
+
+Resets
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Case
+     - Tests
+     - Cover points
+   * - rst_ni in mid-traffic
+     - ``reset_mid_job``, ``reset_mid_write_burst``,
+       ``reset_mid_read_burst``
+     - ``reset_mid_job``, ``reset_with_traffic``
+   * - An access in the first cycle after rst_ni
+     - ``reg_reset_first_cycle``
+     - ``apb_first_cycle_after_reset``
+   * - Soft reset in mid-traffic
+     - ``soft_reset_mid_job``, ``soft_reset_four_jobs``
+     - ``soft_reset_with_traffic``, ``soft_reset_clear``
+   * - An access in the first cycle after a soft reset
+     - ``soft_reset_first_cycle``
+     - ``apb_first_cycle_after_soft_reset``
+   * - A push while the soft reset is active
+     - ``soft_reset_refuse_push``
+     - ``push_refused_soft_reset``
+
+Requests that meet
+------------------
+
+Each case of the table in the interface specification, section Requests that
+meet, has a test that first finds the cycle of one event in a probe run and
+then replays the run with the other request placed around that cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Requests in one cycle
+     - Tests
+     - Cover points
+   * - DESC_PUSH and the start of a queued job
+     - ``meet_push_start``
+     - ``meet_push_start``
+   * - CMPL_POP and a record being posted
+     - ``meet_pop_post``
+     - ``meet_pop_post``, ``meet_pop_empty_post``
+   * - Write 1 to IRQ_STATUS and an event setting it
+     - ``meet_irq_w1c``
+     - ``meet_irq_clear_set``
+   * - ABORT and a job posting its record
+     - ``meet_abort_post``
+     - ``meet_abort_post``
+   * - ABORT or SOFT_RESET and an AXI error
+     - ``meet_abort_read_error``, ``meet_abort_write_error``,
+       ``meet_soft_reset_read_error``, ``meet_soft_reset_write_error``
+     - ``meet_abort_error``, ``meet_soft_reset_error``
+   * - ABORT and SOFT_RESET in one write
+     - ``meet_abort_soft_reset``
+     - ``meet_abort_soft_reset``
+   * - A read error and a write error of one job
+     - ``meet_read_write_error``
+     - ``meet_read_write_error``
+   * - PERF_CLEAR and a counter increment
+     - ``meet_perf_clear``
+     - ``meet_perf_clear_count``
+   * - Two LLR blocks sharing a beat
+     - Most job tests
+     - ``blocks_share_beat``
+   * - A DESC window write while the queue holds 16 descriptors
+     - ``reg_window_keep``, ``reg_overflow``
+     - ``meet_window_write_full``
+   * - ABORT or SOFT_RESET in the cycle a job starts
+     - Not covered
+     - ``meet_abort_start``, ``meet_soft_reset_start``
+   * - Several clients requesting the reciprocal unit
+     - Every job test
+     - ``meet_rsqrt_clients``
+
+Registers, queues and the bus
+-----------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Feature
+     - Tests
+     - Cover points
+   * - Reset values, ID and VERSION
+     - ``reg_reset_values``, ``reg_id_version``
+     -
+   * - Unmapped addresses and a pop of an empty queue
+     - ``reg_unmapped``, ``reg_pop_empty``
+     - ``unmapped_access``, ``pop_empty``
+   * - 16 entries in use and a refused push
+     - ``reg_overflow``, ``limits_flush_soft_reset``
+     - ``queue_16_entries``, ``push_refused_full``
+   * - Interrupt causes and enables
+     - ``reg_irq``, ``job_short_record``
+     - ``irq_raised``
+   * - STATUS levels and performance counters
+     - ``status_levels``, ``flush_status_levels``,
+       ``reg_perf_counters``
+     -
+   * - FLUSH
+     - ``flush_queue``, ``limits_flush_soft_reset``
+     - ``record_cg.status.flushed``
+   * - Every descriptor rule
+     - ``invalid_each_rule``
+     - ``record_cg.status.invalid_descriptor``
+   * - Task pairs, a single-task pair and both filter banks
+     - ``job_2x2_odd_tasks`` and every multi-PRB job
+     - ``single_task_pair``, ``bank0_granted``, ``bank1_granted``
+   * - A write block split at a 4 KB boundary
+     - Most job tests
+     - ``write_split_4k``
+   * - LLRs saturated to 8 bits
+     - Most job tests
+     - ``llr_saturated``
+   * - 8 reads and 8 writes outstanding, read data of the two IDs
+       interleaved
+     - Every job test
+     - ``reads_8_outstanding``, ``writes_8_outstanding``,
+       ``read_interleave``
+   * - Backpressure on AW, W, the write buffer and the demapper
+     - Every job test
+     - ``aw_stalled``, ``w_stalled``, ``write_buffer_full``,
+       ``demap_stalled``
+
+The unit testbench of the DMA drives commands and write blocks that start,
+end or cross a 4 KB boundary, runs out of credits, injects read and write
+errors, and clears and resets the unit in mid-traffic. The unit testbench of
+the QR engine checks every filter row and per-layer value against the model
+at every shape, with two-task and single-task pairs, stalls on both sides, and
+a clear or reset with pairs in flight. The coverage of the unit testbenches
+is not measured.
+
+Not covered
+-----------
+
+The following cases have no test that reaches them. Each needs the test named
+here.
+
+* ABORT or SOFT_RESET written in the cycle that a queued job starts
+  (``meet_abort_start``, ``meet_soft_reset_start``, and the matching status
+  arms of ``oyx_job``). A test that replays a probe run, as
+  ``meet_push_start`` does, with the CTRL write swept across the start
+  cycles would reach them.
+* The shapes 5x1, 5x2, 7x2, 7x7 and 8x4 are not reached by the seeds of the
+  random mixes. A test with one short job of every shape would reach all 36.
+* The saturation arms of ``oyx_qrd_lane``, ``oyx_eq_mac`` and
+  ``oyx_filt_row`` end in a return statement and are not measured. No cover
+  point shows whether a test saturates there.
