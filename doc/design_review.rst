@@ -5,7 +5,8 @@ The plan of the block was reviewed against the requirements by reviewers who
 had no part in it, and a second review followed once the first fixes were in
 the specification. The table lists every fault they showed, with the case
 that fails, its severity, the fix or the reason for none, and the test or run
-that covers it.
+that covers it. Test names without a folder are top-level tests of
+dv/tb/tests.txt, run by make test.
 
 .. list-table::
    :header-rows: 1
@@ -24,7 +25,7 @@ that covers it.
      - High
      - qrd checks that a row has been written back before a pass or filt
        reads it, and inserts bubbles until it has.
-     - Not written yet
+     - dv/unit/qrd (single-task pairs at every shape); job_2x2_odd_tasks
    * - DR2
      - A one-PRB 8x8 job with S = 1 has all its reads back by cycle 220 and
        its first LLR write near cycle 960. In between, every read has
@@ -34,14 +35,14 @@ that covers it.
      - An end-of-job marker travels with the last pair through eq, demap and
        pack. The job completes only after the marker has left pack and no
        write of the job is outstanding.
-     - Not written yet
+     - job_short_record, and the record check of every top-level test
    * - DR3
      - The square 3x3 case is refused as an invalid descriptor, because M was
        limited to 1, 2, 4 and 8 and a 12-byte RE would straddle beats.
      - High
      - Every M from 1 to 8 is accepted. The IQ pitch of an RE is M rounded up
        to a power of two.
-     - Not written yet
+     - job_3x3_16qam, mix_shapes, mix_random_jobs, shapes_all
    * - DR4
      - Filter formation as first drawn needs element n of eight different
        rows in one cycle. At one row read per cycle that is about 600 cycles
@@ -52,7 +53,7 @@ that covers it.
        across lanes in its own adder tree (72 reads per matrix), which also
        gives the MSE of layer k. The budget is 170 cycles per pair for filt
        and 640 cycles per pair in all.
-     - Not written yet
+     - dv/unit/qrd (561 cycles per 8 x 8 pair); perf_slot
    * - DR5
      - The SINR report has two possible writers (filt and pack) and no route
        to either, so it is written twice or never. A one-beat report can land
@@ -61,7 +62,7 @@ that covers it.
      - pack is the only source of writes. eq forwards the SINR values of each
        pair from the bank through demap to pack, and a bank is released only
        after its per-layer values have been read.
-     - Not written yet
+     - job_sinr_layout, and the memory check of every top-level test
    * - DR6
      - Job J1 gets SLVERR on an H read while J2 is in flight behind it. J1's
        bus transfers end within 200 cycles and its slot is reused by J3, but
@@ -74,7 +75,7 @@ that covers it.
        longer issues. A burst whose AW has been issued sends all its W beats,
        with zero strobes if the data was dropped. rsqrt results carry client
        and slot, and a slot is reused only after its marker has left pack.
-     - Not written yet
+     - err_read_h, err_read_noise, err_read_iq, err_write_llr, err_write_sinr, err_slot_8x8_read, err_slot_8x8_write, abort_mid_job
    * - DR7
      - With 5 records unpopped, 4 jobs started and 12 descriptors queued,
        SOFT_RESET makes 16 records due with 11 entries free. Records are lost,
@@ -83,7 +84,7 @@ that covers it.
      - Each accepted descriptor owns a completion entry from its push. A push
        is refused with PSLVERR and a sticky overflow bit when queued, started
        and unpopped entries together reach 16, and APB never waits.
-     - Not written yet
+     - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs; dv/formal/regs_queue.sby
    * - DR8
      - With two equal columns and zero or small noise, pivot 2 underflows and
        only layer 2 is zeroed. Layer 1 keeps the inverse of its column with a
@@ -93,7 +94,7 @@ that covers it.
      - The noise used is floored relative to the largest column norm of H,
        which keeps every pivot in range. A task that is still singular
        (all-zero H with zero noise) zeroes every layer.
-     - Not written yet
+     - corner_channels, corner_zero_noise, corner_singular_task; make corners
    * - DR9
      - ABORT and a write error on the same job, ABORT in the cycle a job
        completes, a read and a write error in one cycle, and SOFT_RESET
@@ -101,9 +102,10 @@ that covers it.
        predict the record.
      - Medium
      - The first cause is latched. Causes in one cycle rank read error, write
-       error, SOFT_RESET and ABORT. A job complete before the ABORT cycle
-       stays OK, and SOFT_RESET has a status of its own.
-     - Not written yet
+       error, SOFT_RESET and ABORT, and an AXI error counts in the cycle after
+       its response. A job whose record is posted by the end of the cycle of
+       the ABORT write stays OK, and SOFT_RESET has a status of its own.
+     - meet_abort_post, meet_abort_read_error, meet_abort_write_error, meet_soft_reset_read_error, meet_soft_reset_write_error, meet_read_write_error
    * - DR10
      - Each fbuf bank is over 4,096 bits and eq reads 512 bits per cycle, but
        a one-port fakeram is at most 256 bits wide. One macro per bank gives
@@ -112,7 +114,7 @@ that covers it.
      - Both banks are placed in one 16 x 512 array with one read and one
        write port, built from eight fakeregfile_64x64. Row exponents and
        per-layer values are kept in flops.
-     - Not written yet
+     - make elab (macro count); perf_slot (4 cycles per RE at 8 x 8)
    * - DR11
      - One exponent per filter is known only after the last row is formed,
        but rows are written to fbuf as they finish. Every entry would have to
@@ -120,7 +122,7 @@ that covers it.
      - Medium
      - Each filter row has its own exponent, fixed before the row is
        rounded, and eq applies it after accumulation.
-     - Not written yet
+     - make accuracy, make corners, and bit-exact top-level tests
    * - R2-1
      - ABORT reaches a job that has started but has no task in flight yet.
        Nothing of the job is left to carry the kill through the datapath, so
@@ -129,7 +131,7 @@ that covers it.
      - ABORT also covers a started job with no work in flight. A killed job
        with nothing in flight gets a dataless killed pair that carries the
        end-of-job marker.
-     - Not written yet
+     - abort_before_issue, abort_enabled
    * - R2-2
      - With 16-bit A and Q words, the residual of a nearly dependent column
        (two almost equal columns at small noise) falls below the word
@@ -137,22 +139,22 @@ that covers it.
      - High
      - A and Q words are 24 bits with 22 fraction bits, and the noise floor
        is 2^-20 of the strongest column.
-     - Not written yet
+     - make accuracy; make corners still shows -9.1 dB for two equal columns at small noise, listed as a known issue
    * - R2-3
      - A descriptor pushed while a SOFT_RESET drains is accepted, then erased
        by the clear, so its record never appears.
      - High
      - Pushes are refused with PSLVERR while STATUS.SOFT_RESET_ACTIVE is set.
-     - Not written yet
+     - soft_reset_refuse_push
    * - R2-4
      - A noise floor 45 dB below the strongest column lifts the noise seen by
        a weak layer, so its reported SINR is wrong.
      - Medium
      - The floor lies 60.2 dB below the strongest column.
-     - Not written yet
+     - make accuracy (500 channels with a 20 dB layer power spread); make corners (weak_layer_20db_sinr30)
    * - R2-5
      - An all-zero column gives an unbiasing gain of 1/0 and a negative SINR.
      - High
      - A layer is dead when its rounded MSE is 1 or more, and gets a zero
        filter row, weight and report.
-     - Not written yet
+     - corner_channels; make corners (single_unit_entry_noise0)
