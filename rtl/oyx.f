@@ -10,7 +10,6 @@ rtl/oyx_qr_pkg.sv
 // Shared blocks
 rtl/oyx_reset_sync.sv
 rtl/oyx_fifo.sv
-rtl/oyx_ram_1p.sv
 rtl/oyx_ram_1r1w.sv
 
 // Registers and jobs

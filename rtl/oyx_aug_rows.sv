@@ -262,10 +262,19 @@ module oyx_aug_rows
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= ROWS_IDLE;
+      idx_q <= '0;
+      offset_q <= '0;
+      killed_q <= 1'b0;
     end else if (clear_i) begin
       state_q <= ROWS_IDLE;
+      idx_q <= '0;
+      offset_q <= '0;
+      killed_q <= 1'b0;
     end else begin
       state_q <= state_d;
+      idx_q <= idx_d;
+      offset_q <= offset_d;
+      killed_q <= killed_d;
     end
   end
 
@@ -275,9 +284,6 @@ module oyx_aug_rows
       rows_n_q <= task_n_i;
       nodata_q <= task_nodata_i;
     end
-    idx_q <= idx_d;
-    offset_q <= offset_d;
-    killed_q <= killed_d;
   end
 
   // Checks

@@ -251,17 +251,19 @@ module oyx_aug_scale
     if (!rst_ni) begin
       power_q <= '0;
       state_q <= FRONT_IDLE;
+      col_q   <= '0;
     end else if (clear_i) begin
       power_q <= '0;
       state_q <= FRONT_IDLE;
+      col_q   <= '0;
     end else begin
       power_q <= power_d;
       state_q <= state_d;
+      col_q   <= col_d;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    col_q <= col_d;
     if (sq_advance && sq_noise_q) begin
       s2_q <= sq_s2_q;
       n_q <= sq_n_q;

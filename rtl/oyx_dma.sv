@@ -177,8 +177,8 @@ module oyx_dma
 
 `ifndef SYNTHESIS
   // An accepted command or beat keeps its slot busy from the next cycle. The
-  // acceptance is registered here because Verilator shares the $past state of
-  // an implication between the iterations of a generate loop.
+  // acceptance is registered here because some simulators share the $past state
+  // of an implication between the iterations of a generate loop.
   logic [NumSlots-1:0] taken;
   logic [NumSlots-1:0] taken_q;
 

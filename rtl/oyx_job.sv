@@ -10,15 +10,15 @@ module oyx_job
     input logic clear_i,
 
     // Descriptors and records
-    input  logic              desc_valid_i,
-    input  desc_entry_t       desc_i,
-    output logic              desc_ready_o,
-    output logic              cmpl_valid_o,
-    output cmpl_t             cmpl_o,
-    input  logic              abort_i,
-    input  logic              soft_reset_i,
-    output logic              idle_o,
-    output logic        [2:0] jobs_active_o,
+    input  logic                    desc_valid_i,
+    input  desc_entry_t             desc_i,
+    output logic                    desc_ready_o,
+    output logic                    cmpl_valid_o,
+    output cmpl_t                   cmpl_o,
+    input  logic                    abort_i,
+    input  logic                    soft_reset_i,
+    output logic                    idle_o,
+    output logic        [JobsW-1:0] jobs_active_o,
 
     // Job slots
     output job_ctx_t [NumSlots-1:0] ctx_o,
@@ -272,6 +272,8 @@ module oyx_job
       eoj_seen_q <= '0;
       hn_open_q <= '0;
       iq_open_q <= '0;
+      pair_pos_q <= '0;
+      iq_pos_q <= '0;
       status_q <= {NumSlots{STATUS_OK}};
       fail_addr_q <= '0;
       cmpl_valid_q <= 1'b0;
@@ -282,6 +284,8 @@ module oyx_job
       eoj_seen_q <= '0;
       hn_open_q <= '0;
       iq_open_q <= '0;
+      pair_pos_q <= '0;
+      iq_pos_q <= '0;
       status_q <= {NumSlots{STATUS_OK}};
       fail_addr_q <= '0;
       cmpl_valid_q <= 1'b0;
@@ -294,11 +298,14 @@ module oyx_job
       cmpl_valid_q <= post || accept_immediate;
       now_q <= now_q + 1'b1;
 
+      // Follow each slot
       for (int s = 0; s < NumSlots; s++) begin
         if (start_job && (free_slot == slot_t'(s))) begin
           eoj_seen_q[s] <= 1'b0;
           hn_open_q[s]  <= 1'b1;
           iq_open_q[s]  <= 1'b1;
+          pair_pos_q[s] <= new_ctx.prb_start;
+          iq_pos_q[s]   <= new_ctx.prb_start;
         end else begin
           if (eoj_valid_i && (eoj_i.slot == slot_t'(s))) begin
             eoj_seen_q[s] <= 1'b1;
@@ -309,23 +316,14 @@ module oyx_job
           if (iq_done && (iq_done_slot == slot_t'(s))) begin
             iq_open_q[s] <= 1'b0;
           end
-        end
-      end
-    end
-  end
 
-  // Track how far each side has gone, so that a killed job ends where both sides agree
-  always_ff @(posedge clk_i) begin
-    for (int s = 0; s < NumSlots; s++) begin
-      if (start_job && (free_slot == slot_t'(s))) begin
-        pair_pos_q[s] <= new_ctx.prb_start;
-        iq_pos_q[s]   <= new_ctx.prb_start;
-      end else begin
-        if (pair_valid_o && pair_ready_i && (pair_o.slot == slot_t'(s))) begin
-          pair_pos_q[s] <= hn_next_prb;
-        end
-        if (iq_prb_start && (iq_done_slot == slot_t'(s))) begin
-          iq_pos_q[s] <= iq_prb + 1'b1;
+          // Track how far each side has gone, so that a killed job ends where both sides agree
+          if (pair_valid_o && pair_ready_i && (pair_o.slot == slot_t'(s))) begin
+            pair_pos_q[s] <= hn_next_prb;
+          end
+          if (iq_prb_start && (iq_done_slot == slot_t'(s))) begin
+            iq_pos_q[s] <= iq_prb + 1'b1;
+          end
         end
       end
     end
@@ -447,7 +445,7 @@ module oyx_job
                     stats_q[2].slot, stats_q[3].slot};
 
   // Slot and record invariants
-  `OYX_ASSERT(jobs_active_in_range_a, jobs_active_o <= 3'(NumSlots))
+  `OYX_ASSERT(jobs_active_in_range_a, jobs_active_o <= JobsW'(NumSlots))
   `OYX_ASSERT_NEVER(order_overflow_a, start_job && !order_ready)
   `OYX_ASSERT_NEVER(rd_err_idle_slot_a, rd_err_valid_i && !busy_q[rd_err_slot_i])
   `OYX_ASSERT_NEVER(wr_err_idle_slot_a, wr_err_valid_i && !busy_q[wr_err_slot_i])

@@ -185,16 +185,33 @@ module oyx_job_hn
     if (!rst_ni) begin
       state_q <= HN_IDLE;
       ahead_q <= '0;
-      slot_q  <= '0;
+      slot_q <= '0;
+      remaining_q <= '0;
+      cmd_index_q <= '0;
+      last_pair_q <= 1'b0;
     end else if (clear_i) begin
       state_q <= HN_IDLE;
       ahead_q <= '0;
-      slot_q  <= '0;
+      slot_q <= '0;
+      remaining_q <= '0;
+      cmd_index_q <= '0;
+      last_pair_q <= 1'b0;
     end else begin
       state_q <= state_d;
       ahead_q <= ahead_q + AheadW'(start_pair) - AheadW'(qr_grant_i);
       if (load) begin
         slot_q <= job_slot_i;
+        remaining_q <= load_ctx.prb_count;
+      end
+      if (start_pair) begin
+        cmd_index_q <= '0;
+        last_pair_q <= end_killed || (remaining_q <= PrbW'(pair_span));
+      end
+      if (cmd_fire) begin
+        cmd_index_q <= cmd_index_q + 1'b1;
+      end
+      if (pair_fire) begin
+        remaining_q <= remaining_q - PrbW'(pair_span_q);
       end
     end
   end
@@ -203,7 +220,6 @@ module oyx_job_hn
     if (load) begin
       two_occ_q <= load_ctx.two_occ;
       prb_q <= load_ctx.prb_start;
-      remaining_q <= load_ctx.prb_count;
       h_beats_q <= CmdBeatsW'(h_words[ProductW-1:3]);
     end
 
@@ -214,17 +230,14 @@ module oyx_job_hn
     end
 
     if (start_pair) begin
-      cmd_index_q   <= '0;
       two_tasks_q   <= two_tasks && !end_killed;
       pair_span_q   <= end_killed ? 2'd0 : pair_span;
       pair_killed_q <= end_killed;
       cmd_killed_q  <= kill_i[slot_q];
-      last_pair_q   <= end_killed || (remaining_q <= PrbW'(pair_span));
     end
 
     // Step addresses by strides
     if (cmd_fire) begin
-      cmd_index_q <= cmd_index_q + 1'b1;
       unique case (cmd_index_q)
         2'd0: h_cur_q <= h_cur_q + (two_occ_q ? ctx.h_occ_stride : ctx.h_prb_stride);
         2'd1: begin
@@ -246,7 +259,6 @@ module oyx_job_hn
 
     if (pair_fire) begin
       prb_q <= prb_q + PrbW'(pair_span_q);
-      remaining_q <= remaining_q - PrbW'(pair_span_q);
     end
   end
 

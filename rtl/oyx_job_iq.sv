@@ -139,15 +139,19 @@ module oyx_job_iq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q  <= IQ_IDLE;
-      hold_q   <= 1'b0;
+      state_q <= IQ_IDLE;
+      hold_q <= 1'b0;
       killed_q <= 1'b0;
-      slot_q   <= '0;
+      slot_q <= '0;
+      sym_q <= '0;
+      remaining_q <= '0;
     end else if (clear_i) begin
-      state_q  <= IQ_IDLE;
-      hold_q   <= 1'b0;
+      state_q <= IQ_IDLE;
+      hold_q <= 1'b0;
       killed_q <= 1'b0;
-      slot_q   <= '0;
+      slot_q <= '0;
+      sym_q <= '0;
+      remaining_q <= '0;
     end else begin
       state_q <= state_d;
       hold_q  <= iq_cmd_valid_o && !iq_cmd_ready_i;
@@ -157,14 +161,29 @@ module oyx_job_iq
       end else if (state_q == IQ_CMD) begin
         killed_q <= killed;
       end
+
+      // Step symbols, then PRBs
+      if (load) begin
+        remaining_q <= load_ctx.prb_count;
+      end
+      if ((state_q == IQ_PREROLL) && !offset_busy) begin
+        sym_q <= '0;
+      end
+      if (cmd_fire) begin
+        if (last_sym) begin
+          sym_q <= '0;
+          remaining_q <= remaining_q - 1'b1;
+        end else begin
+          sym_q <= sym_q + 1'b1;
+        end
+      end
     end
   end
 
-  // Step symbols, then PRBs
+  // Step addresses with the symbols
   always_ff @(posedge clk_i) begin
     if (load) begin
       prb_q <= load_ctx.prb_start;
-      remaining_q <= load_ctx.prb_count;
       last_sym_q <= load_ctx.s - 1'b1;
       beats_q <= load_beats;
     end
@@ -172,18 +191,14 @@ module oyx_job_iq
     if ((state_q == IQ_PREROLL) && !offset_busy) begin
       row_q <= offset;
       cur_q <= offset;
-      sym_q <= '0;
     end
 
     if (cmd_fire) begin
       if (last_sym) begin
-        sym_q <= '0;
         prb_q <= prb_q + 1'b1;
-        remaining_q <= remaining_q - 1'b1;
         row_q <= row_q + ctx.iq_prb_stride;
         cur_q <= row_q + ctx.iq_prb_stride;
       end else begin
-        sym_q <= sym_q + 1'b1;
         cur_q <= cur_q + ctx.iq_sym_stride;
       end
     end

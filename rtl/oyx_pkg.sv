@@ -17,6 +17,7 @@ package oyx_pkg;
   // Job slots
   localparam int unsigned NumSlots = 4;
   localparam int unsigned SlotW = 2;
+  localparam int unsigned JobsW = $clog2(NumSlots + 1);
   typedef logic [SlotW-1:0] slot_t;
 
   // Queues

@@ -78,7 +78,7 @@ module oyx_qrd
       .busy_o       (busy_o)
   );
 
-  // Matrix store
+  // Store the matrix rows
   cplx_a_t [      MaxN-1:0] wb_data;
   cplx_a_t [      MaxN-1:0] store_wdata;
   cplx_a_t [      MaxN-1:0] store_rdata;
@@ -164,7 +164,7 @@ module oyx_qrd
     endcase
   end
 
-  // Pivot chain
+  // Run the pivot chain
   logic signed [  MaxN-1:0][AccumW-1:0] accum_re;
   logic                                 capture_valid;
   logic        [  CtxW-1:0]             capture_ctx;
@@ -205,7 +205,7 @@ module oyx_qrd
       .singular_o        (chain_singular)
   );
 
-  // Lanes
+  // Place one lane per column
   cplx_prod_t [MaxN-1:0] prod;
 
   for (genvar j = 0; j < MaxN; j++) begin : gen_lane
@@ -234,14 +234,15 @@ module oyx_qrd
     );
   end
 
-  // Filter row products
+  // Send the filter row products
   assign beat_valid_o = (ctl6.op == LANE_HOLD) || (ctl6.op == LANE_STREAM);
   assign beat_o.hold  = (ctl6.op == LANE_HOLD);
   assign beat_o.last  = ctl6.last;
   assign beat_o.index = ctl6.row[DimW-2:0];
   assign beat_o.prod  = prod;
 
-  // Rows with a pass 2 write in flight, tracked apart from the sequencer
+`ifndef SYNTHESIS
+  // Track rows with a pass 2 write in flight, apart from the sequencer
   logic [StoreDepth-1:0] pending_d;
   logic [StoreDepth-1:0] pending_q;
 
@@ -276,5 +277,6 @@ module oyx_qrd
   `OYX_ASSERT(RowHeld, row_stalled |=> (clear_i || (row_valid_i && $stable(row_i))))
   `OYX_ASSERT(CoefAfterSquare, (ctl2.op == LANE_COEF) |-> y2_valid[ctl2.ctx])
   `OYX_ASSERT(BeatsOnlyFromStoredRows, beat_valid_o |-> !ctl6.generated)
+`endif
 
 endmodule

@@ -28,18 +28,28 @@ module oyx_regs
     input  cmpl_t       cmpl_i,
 
     // Commands and status
-    output logic       abort_o,
-    output logic       soft_reset_o,
-    output logic       clear_o,
-    input  logic       job_idle_i,
-    input  logic [2:0] jobs_active_i,
-    input  logic       qr_busy_i,
-    input  logic       eq_busy_i,
-    output logic       irq_o
+    output logic             abort_o,
+    output logic             soft_reset_o,
+    output logic             clear_o,
+    input  logic             job_idle_i,
+    input  logic [JobsW-1:0] jobs_active_i,
+    input  logic             qr_busy_i,
+    input  logic             eq_busy_i,
+    output logic             irq_o
 );
 
   localparam int unsigned CountW = 32;
   localparam logic [LevelW-1:0] FullLevel = LevelW'(QueueDepth);
+
+  // STATUS fields
+  localparam int unsigned StatusBusyBit = 0;
+  localparam int unsigned StatusSoftResetBit = 1;
+  localparam int unsigned StatusDescLevelLsb = 8;
+  localparam int unsigned StatusJobsLsb = 16;
+  localparam int unsigned StatusCmplLevelLsb = 24;
+
+  // IRQ flag in descriptor word 0
+  localparam int unsigned DescIrqBit = 16;
 
   typedef enum logic [3:0] {
     ACC_NONE,
@@ -153,11 +163,11 @@ module oyx_regs
           write_kind = ACC_CTRL;
         end
         RegStatus: begin
-          read_data[0] = jobs_active_i != '0;
-          read_data[1] = soft_reset_active_d;
-          read_data[12:8] = desc_level;
-          read_data[18:16] = jobs_active_i;
-          read_data[28:24] = cmpl_level_next;
+          read_data[StatusBusyBit] = jobs_active_i != '0;
+          read_data[StatusSoftResetBit] = soft_reset_active_d;
+          read_data[StatusDescLevelLsb+:LevelW] = desc_level;
+          read_data[StatusJobsLsb+:JobsW] = jobs_active_i;
+          read_data[StatusCmplLevelLsb+:LevelW] = cmpl_level_next;
         end
         RegIrqStatus: begin
           read_data[IrqBits-1:0] = irq_status_q | irq_set;
@@ -288,7 +298,7 @@ module oyx_regs
       irq_q <= |(irq_status_q & irq_enable_q);
       entries_q <= entries_d;
       if (do_window && (window_word_q == '0)) begin
-        window_irq_q <= apb_pwdata_i[16];
+        window_irq_q <= apb_pwdata_i[DescIrqBit];
       end
       if (do_push) begin
         entry_irq_q[push_index_q] <= window_irq_q;
@@ -370,7 +380,7 @@ module oyx_regs
   `OYX_ASSERT_NEVER(record_lost_a, cmpl_valid_i && !cmpl_in_ready)
   `OYX_ASSERT(levels_within_entries_a,
               ((LevelW + 1)'(desc_level) + (LevelW + 1)'(cmpl_level)) <= (LevelW + 1)'(entries_q))
-  `OYX_ASSERT(jobs_within_limit_a, jobs_active_i <= 3'(NumSlots))
+  `OYX_ASSERT(jobs_within_limit_a, jobs_active_i <= JobsW'(NumSlots))
   `OYX_ASSERT_NEVER(setup_without_access_a, access_pending_q && !(apb_psel_i && apb_penable_i))
   `OYX_ASSERT_NEVER(clear_outside_soft_reset_a, clear_q && !soft_reset_active_q)
 

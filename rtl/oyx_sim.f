@@ -2,9 +2,5 @@
 -f rtl/oyx.f
 
 // Macro models
-rtl/macros/fakeram7_64x256.sv
-rtl/macros/fakeram7_128x64.sv
-rtl/macros/fakeram7_256x32.sv
-rtl/macros/fakeram7_256x256.sv
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv

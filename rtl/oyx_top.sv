@@ -88,7 +88,7 @@ module oyx_top
   logic                                          ctrl_abort;
   logic                                          ctrl_soft_reset;
   logic                                          job_idle;
-  logic          [           2:0]                jobs_active;
+  logic          [     JobsW-1:0]                jobs_active;
   logic                                          qrd_busy;
   logic                                          filt_busy;
   logic                                          eq_busy;
