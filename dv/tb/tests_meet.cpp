@@ -676,4 +676,188 @@ TB_TEST(meet_push_start, 8000000) {
   }
 }
 
+// ABORT or SOFT_RESET in the cycle a queued job starts
+
+namespace {
+
+// The first job is short and the next three are long, so the fifth starts when the first
+// record is posted, far from any APB access. Each start is located by STATUS reads, one
+// run per cycle, before the CTRL write is swept across it.
+void kill_meets_start(Env& env, uint32_t command) {
+  const bool soft = (command & kCtrlSoftReset) != 0;
+  const int kill_status = soft ? oyx::kStatusSoftReset : oyx::kStatusAborted;
+  const int queued_status = soft ? oyx::kStatusFlushed : oyx::kStatusOk;
+  constexpr int kJobs = kMaxJobsActive + 1;
+  constexpr int kEarly = 12;
+  constexpr int kBefore = 3;
+  constexpr int kAfter = 8;
+
+  // Jobs and the one that follows the kill
+  std::vector<JobSpec> specs;
+  specs.push_back(job_shape(1, 1, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1));
+  specs[0].irq = true;
+  for (int count = 1; count < kMaxJobsActive; ++count) {
+    specs.push_back(job_shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)), 4,
+                              static_cast<int>(env.rng.below(kNumPrb - 3)), 3));
+  }
+  const std::vector<std::pair<int, int>> shapes = {{1, 1}, {2, 1}, {2, 2}, {3, 2}};
+  const auto& dims = env.rng.pick(shapes);
+  specs.push_back(job_shape(dims.first, dims.second, 2 * static_cast<int>(env.rng.range(1, 4)),
+                            static_cast<int>(env.rng.range(1, 2)),
+                            static_cast<int>(env.rng.below(kNumPrb - 2)), 2));
+  const JobSpec after = job_shape(3, 2, 4, 2, static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
+
+  // One run: nothing, a STATUS read or the CTRL write with its access phase in cycle `at`
+  enum class Action { kNone, kRead, kWrite };
+  struct Outcome {
+    uint64_t enable = 0;
+    uint64_t post = 0;
+    uint32_t status = 0;
+  };
+  auto scenario = [&](Action action, uint64_t at, const std::vector<int>& want, Outcome& out) {
+    return [&specs, &after, want, &out, action, at, command, soft](Env& run) {
+      run.strict_levels = true;
+      run.write(kRegIrqEnable, kIrqDone);
+      std::vector<int> jobs;
+      for (const JobSpec& spec : specs) {
+        jobs.push_back(add_placed(run, spec));
+      }
+      for (const int job : jobs) {
+        run.push(job);
+      }
+      for (size_t index = 0; index < want.size(); ++index) {
+        if (want[index] != oyx::kStatusOk) {
+          run.expect_killed(jobs[index], want[index]);
+        }
+      }
+      IrqWatch watch(run);
+      run.write(kRegCtrl, kCtrlEnable);
+      out.enable = run.cycle() - 1;
+      if (action == Action::kRead) {
+        out.status = read_at(run, at, kRegStatus);
+      } else if (action == Action::kWrite) {
+        write_at(run, at, kRegCtrl, kCtrlEnable | command);
+      }
+      out.post = watch.wait(kTimeout, "record of the first job");
+      run.wait_all(kTimeout * kJobs, "jobs");
+      if (soft) {
+        wait_soft_reset_done(run);
+      }
+      run_job_list(run, {after}, "job after the CTRL write");
+    };
+  };
+
+  // Probe: ENABLE edge and the posting of the first record
+  Outcome probe;
+  if (!replay(env, "probe without a CTRL write", scenario(Action::kNone, 0, {}, probe))) {
+    return;
+  }
+  const uint64_t enable = probe.enable;
+  const uint64_t post = probe.post;
+  env.log.info(fmt("ENABLE written at cycle %llu, first record posted at cycle %llu",
+                   static_cast<unsigned long long>(enable), static_cast<unsigned long long>(post)));
+
+  // Read STATUS in every cycle of both windows
+  std::map<uint64_t, uint32_t> status_at;
+  std::vector<uint64_t> cycles;
+  for (uint64_t at = enable + 2; at <= enable + kEarly; ++at) {
+    cycles.push_back(at);
+  }
+  for (uint64_t at = post - kBefore; at <= post + kAfter; ++at) {
+    if (at > enable + kEarly) {
+      cycles.push_back(at);
+    }
+  }
+  for (const uint64_t at : cycles) {
+    Outcome out;
+    if (!replay(env, fmt("STATUS read at %s from ENABLE", edge_text(at, enable).c_str()),
+                scenario(Action::kRead, at, {}, out))) {
+      return;
+    }
+    status_at[at] = out.status;
+    const bool early = at <= enable + kEarly;
+    env.log.info(fmt("STATUS read at %s from %s: DESC_LEVEL %d, JOBS_ACTIVE %d, CMPL_LEVEL %d",
+                     edge_text(at, early ? enable : post).c_str(),
+                     early ? "ENABLE" : "the posting", status_desc_level(out.status),
+                     status_jobs_active(out.status), status_cmpl_level(out.status)));
+  }
+
+  // A read sees the state at the start of its access phase, so a change that a read in
+  // cycle C is the first to show took effect at the end of cycle C - 1
+  auto started = [&](uint64_t at) { return kJobs - status_desc_level(status_at.at(at)); };
+  std::vector<uint64_t> starts(kJobs, 0);
+  std::vector<bool> located(kJobs, false);
+  for (const uint64_t at : cycles) {
+    if (status_at.count(at - 1) == 0) {
+      continue;
+    }
+    for (int job = started(at - 1); job < started(at); ++job) {
+      starts[job] = at - 1;
+      located[job] = true;
+    }
+  }
+  const int before_first_access = started(enable + 2);
+  for (int job = 0; job < kJobs; ++job) {
+    if (located[job]) {
+      env.log.info(fmt("job %d starts in %s from ENABLE", job,
+                       edge_text(starts[job], enable).c_str()));
+    } else if (job < before_first_access) {
+      env.log.info(fmt("job %d starts before any access after ENABLE can reach it", job));
+    } else {
+      env.log.error(fmt("job %d starts outside the cycles read", job));
+      return;
+    }
+  }
+  if (status_cmpl_level(status_at.at(post)) != 0 ||
+      status_cmpl_level(status_at.at(post + 1)) != 1) {
+    env.log.error(fmt("CMPL_LEVEL reads %d and %d at the posting and one cycle later, expected "
+                      "0 and 1",
+                      status_cmpl_level(status_at.at(post)),
+                      status_cmpl_level(status_at.at(post + 1))));
+  }
+  if (status_cmpl_level(status_at.at(post + kAfter)) != 1) {
+    env.log.error("a long job posted its record inside the sweep; the test needs longer jobs");
+    return;
+  }
+  if (!located[kJobs - 1]) {
+    env.log.error("the fifth job did not start near the first posting");
+    return;
+  }
+
+  // The write in every cycle from one before to one after a start. A started job is
+  // killed unless its record was posted by the end of that cycle; a job not yet started
+  // is left queued, so it runs after ABORT and is flushed by SOFT_RESET.
+  std::vector<uint64_t> writes;
+  for (int job = 0; job < kJobs; ++job) {
+    for (int offset = -1; located[job] && offset <= 1; ++offset) {
+      const uint64_t at = starts[job] + offset;
+      if (at >= enable + 2 && std::find(writes.begin(), writes.end(), at) == writes.end()) {
+        writes.push_back(at);
+      }
+    }
+  }
+  std::sort(writes.begin(), writes.end());
+  for (const uint64_t at : writes) {
+    std::vector<int> want(kJobs);
+    std::string text;
+    for (int job = 0; job < kJobs; ++job) {
+      const bool begun = job < before_first_access || (located[job] && starts[job] <= at);
+      const bool posted = job == 0 && post <= at;
+      want[job] = posted ? oyx::kStatusOk : begun ? kill_status : queued_status;
+      text += fmt(" %d", want[job]);
+    }
+    env.log.info(fmt("CTRL 0x%02x at %s from ENABLE: expected statuses%s", command,
+                     edge_text(at, enable).c_str(), text.c_str()));
+    Outcome out;
+    replay(env, fmt("CTRL 0x%02x at %s from ENABLE", command, edge_text(at, enable).c_str()),
+           scenario(Action::kWrite, at, want, out));
+  }
+}
+
+}  // namespace
+
+TB_TEST(meet_abort_start, 20000000) { kill_meets_start(env, kCtrlAbort); }
+
+TB_TEST(meet_soft_reset_start, 20000000) { kill_meets_start(env, kCtrlSoftReset); }
+
 }  // namespace tb

@@ -230,4 +230,25 @@ TB_TEST(mix_random_jobs, 20000000) {
   run_job_list(env, specs, "random job mix");
 }
 
+
+// One short job of every shape, back to back
+
+TB_TEST(shapes_all, 20000000) {
+  std::vector<JobSpec> specs;
+  for (int m = 1; m <= 8; ++m) {
+    for (int n = 1; n <= m; ++n) {
+      const int symbols = static_cast<int>(env.rng.range(1, 2));
+      const int count = static_cast<int>(env.rng.range(1, 2));
+      const int split = symbols == 2 && env.rng.chance(0.5) ? 1 : 0;
+      JobSpec spec = job_shape(m, n, random_qm(env), symbols, random_start(env, count), count,
+                               split);
+      spec.snr_db = static_cast<double>(env.rng.range(5, 30));
+      spec.level_shift = static_cast<int>(env.rng.below(4));
+      specs.push_back(spec);
+    }
+  }
+  env.log.info(fmt("%zu shapes, M from 1 to 8 and N from 1 to M", specs.size()));
+  run_job_list(env, specs, "every shape");
+}
+
 }  // namespace tb
