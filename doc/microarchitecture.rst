@@ -276,11 +276,12 @@ ceil(N/2) cycles, so an 8 x 8 PRB of 12 symbols takes 576 cycles of MAC work
 and 585 cycles with its report items and the gap between pairs. A killed
 pair reads no IQ and sends its items without MAC work.
 
-oyx_demap takes one item per cycle through four stages: the scaled symbol
-z, the distance term of every bit, the weighted terms, and the rounded and
-clamped LLRs in NR bit order with their saturation count. The nearest
-levels of each bit are found by table from the bin of abs(z), because every
-decision threshold lies on a multiple of the level spacing.
+oyx_demap takes one item per cycle through five stages: the scaled symbol
+z, the distance term of every bit, the weighted terms as two partial
+products and then their sum, and the rounded and clamped LLRs in NR bit
+order with their saturation count. The nearest levels of each bit are found
+by table from the bin of abs(z), because every decision threshold lies on a
+multiple of the level spacing.
 
 Augmented matrix unit
 ~~~~~~~~~~~~~~~~~~~~~

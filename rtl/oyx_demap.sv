@@ -31,6 +31,10 @@ module oyx_demap
   localparam int unsigned ZW = ProdW - ZShift + 1;
   localparam int unsigned DiffW = 20;
   localparam int unsigned WProdW = WeightW + 1 + DiffW;
+  localparam int unsigned DiffLowW = DiffW / 2;
+  localparam int unsigned DiffHighW = DiffW - DiffLowW;
+  localparam int unsigned PartLowW = WeightW + DiffLowW + 2;
+  localparam int unsigned PartHighW = WeightW + 1 + DiffHighW;
   localparam int unsigned SpanW = 4;
   localparam int unsigned SumW = WProdW + SpanW;
   localparam int unsigned LlrShift = 14;
@@ -138,46 +142,53 @@ module oyx_demap
   localparam logic [Orders-1:0][ScaleW-1:0] ScaleKq = {16'd26703, 16'd13273, 16'd6476, 16'd2896};
 
   // Input buffer
-  logic                                  in_valid;
-  logic                                  in_ready;
-  eq_item_t                              in_item;
+  logic                                     in_valid;
+  logic                                     in_ready;
+  eq_item_t                                 in_item;
 
   // Pipeline
-  logic                                  advance;
-  logic        [       3:0]              valid_d;
-  logic        [       3:0]              valid_q;
-  meta_t       [       3:0]              meta_d;
-  meta_t       [       3:0]              meta_q;
-  logic                                  out_valid_d;
-  logic                                  out_valid_q;
-  llr_item_t                             out_d;
-  llr_item_t                             out_q;
+  logic                                     advance;
+  logic        [          4:0]              valid_d;
+  logic        [          4:0]              valid_q;
+  meta_t       [          4:0]              meta_d;
+  meta_t       [          4:0]              meta_q;
+  logic                                     out_valid_d;
+  logic                                     out_valid_q;
+  llr_item_t                                out_d;
+  llr_item_t                                out_q;
 
   // Stage 1: scaled symbol
-  logic signed [ ProdW-1:0]              prod_d      [Layers][Dims];
-  logic signed [ ProdW-1:0]              prod_q      [Layers][Dims];
-  logic        [       1:0][WeightW-1:0] weight1_d;
-  logic        [       1:0][WeightW-1:0] weight1_q;
-  logic        [OrderW-1:0]              order_d;
-  logic        [OrderW-1:0]              order_q;
+  logic signed [    ProdW-1:0]              prod_d      [Layers][Dims];
+  logic signed [    ProdW-1:0]              prod_q      [Layers][Dims];
+  logic        [          1:0][WeightW-1:0] weight1_d;
+  logic        [          1:0][WeightW-1:0] weight1_q;
+  logic        [   OrderW-1:0]              order_d;
+  logic        [   OrderW-1:0]              order_q;
 
   // Stage 2: distance terms per bit
-  logic signed [ DiffW-1:0]              diff_d      [Layers][Dims] [DimBits];
-  logic signed [ DiffW-1:0]              diff_q      [Layers][Dims] [DimBits];
-  logic        [ SpanW-1:0]              span2_d     [Layers][Dims] [DimBits];
-  logic        [ SpanW-1:0]              span2_q     [Layers][Dims] [DimBits];
-  logic        [       1:0][WeightW-1:0] weight2_q;
+  logic signed [    DiffW-1:0]              diff_d      [Layers][Dims] [DimBits];
+  logic signed [    DiffW-1:0]              diff_q      [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span2_d     [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span2_q     [Layers][Dims] [DimBits];
+  logic        [          1:0][WeightW-1:0] weight2_q;
 
-  // Stage 3: weighted terms
-  logic signed [WProdW-1:0]              wprod_d     [Layers][Dims] [DimBits];
-  logic signed [WProdW-1:0]              wprod_q     [Layers][Dims] [DimBits];
-  logic        [ SpanW-1:0]              span3_q     [Layers][Dims] [DimBits];
+  // Stage 3: partial products of the weighted terms
+  logic signed [ PartLowW-1:0]              part_low_d  [Layers][Dims] [DimBits];
+  logic signed [ PartLowW-1:0]              part_low_q  [Layers][Dims] [DimBits];
+  logic signed [PartHighW-1:0]              part_high_d [Layers][Dims] [DimBits];
+  logic signed [PartHighW-1:0]              part_high_q [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span3_q     [Layers][Dims] [DimBits];
 
-  // Stage 4: clamped LLRs
-  logic        [  LlrW-1:0]              llr_d       [Layers][Dims] [DimBits];
-  logic        [  LlrW-1:0]              llr_q       [Layers][Dims] [DimBits];
-  logic                                  sat_d       [Layers][Dims] [DimBits];
-  logic                                  sat_q       [Layers][Dims] [DimBits];
+  // Stage 4: weighted terms
+  logic signed [   WProdW-1:0]              wprod_d     [Layers][Dims] [DimBits];
+  logic signed [   WProdW-1:0]              wprod_q     [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span4_q     [Layers][Dims] [DimBits];
+
+  // Stage 5: clamped LLRs
+  logic        [     LlrW-1:0]              llr_d       [Layers][Dims] [DimBits];
+  logic        [     LlrW-1:0]              llr_q       [Layers][Dims] [DimBits];
+  logic                                     sat_d       [Layers][Dims] [DimBits];
+  logic                                     sat_q       [Layers][Dims] [DimBits];
 
   oyx_fifo #(
       .T    (eq_item_t),
@@ -208,7 +219,7 @@ module oyx_demap
     out_valid_d = out_valid_q;
 
     if (advance) begin
-      valid_d              = {valid_q[2:0], in_valid};
+      valid_d              = {valid_q[3:0], in_valid};
 
       meta_d[0].kind       = in_item.kind;
       meta_d[0].slot       = in_item.slot;
@@ -224,9 +235,9 @@ module oyx_demap
       meta_d[0].report     = in_item.report;
       meta_d[0].singular   = in_item.singular;
       meta_d[0].floored    = in_item.floored;
-      meta_d[3:1]          = meta_q[2:0];
+      meta_d[4:1]          = meta_q[3:0];
 
-      out_valid_d          = valid_q[3];
+      out_valid_d          = valid_q[4];
     end
 
     if (clear_i) begin
@@ -290,12 +301,26 @@ module oyx_demap
     end
   end
 
-  // Weight each term
+  // Weight each term over two stages, by the low and high halves of the term
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
       for (int d = 0; d < Dims; d++) begin
         for (int i = 0; i < DimBits; i++) begin
-          wprod_d[j][d][i] = $signed({1'b0, weight2_q[j]}) * diff_q[j][d][i];
+          part_low_d[j][d][i] = $signed({1'b0, weight2_q[j]}) *
+              $signed({1'b0, diff_q[j][d][i][DiffLowW-1:0]});
+          part_high_d[j][d][i] = $signed({1'b0, weight2_q[j]}) *
+              $signed(diff_q[j][d][i][DiffW-1:DiffLowW]);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int j = 0; j < Layers; j++) begin
+      for (int d = 0; d < Dims; d++) begin
+        for (int i = 0; i < DimBits; i++) begin
+          wprod_d[j][d][i] = (WProdW'(part_high_q[j][d][i]) <<< DiffLowW) +
+              WProdW'(part_low_q[j][d][i]);
         end
       end
     end
@@ -308,7 +333,7 @@ module oyx_demap
         for (int i = 0; i < DimBits; i++) begin
           logic signed [SumW-1:0] sum;
           logic signed [PreW-1:0] pre;
-          sum = wprod_q[j][d][i] * $signed({1'b0, span3_q[j][d][i]}) + SumW'(2 ** (LlrShift - 1));
+          sum = wprod_q[j][d][i] * $signed({1'b0, span4_q[j][d][i]}) + SumW'(2 ** (LlrShift - 1));
           pre = PreW'(sum >>> LlrShift);
           if (pre > PreW'(LlrMax)) begin
             llr_d[j][d][i] = LlrW'(LlrMax);
@@ -332,20 +357,20 @@ module oyx_demap
     count = '0;
     if (advance) begin
       out_d            = '0;
-      out_d.kind       = meta_q[3].kind;
-      out_d.slot       = meta_q[3].slot;
-      out_d.eoj        = meta_q[3].eoj;
-      out_d.blk_last   = meta_q[3].blk_last;
-      out_d.re_last    = meta_q[3].re_last;
-      out_d.prb        = meta_q[3].prb;
-      out_d.sym        = meta_q[3].sym;
-      out_d.occ        = meta_q[3].occ;
-      out_d.re         = meta_q[3].re;
-      out_d.lpair      = meta_q[3].lpair;
-      out_d.two_layers = meta_q[3].two_layers;
-      out_d.report     = meta_q[3].report;
-      out_d.singular   = meta_q[3].singular;
-      out_d.floored    = meta_q[3].floored;
+      out_d.kind       = meta_q[4].kind;
+      out_d.slot       = meta_q[4].slot;
+      out_d.eoj        = meta_q[4].eoj;
+      out_d.blk_last   = meta_q[4].blk_last;
+      out_d.re_last    = meta_q[4].re_last;
+      out_d.prb        = meta_q[4].prb;
+      out_d.sym        = meta_q[4].sym;
+      out_d.occ        = meta_q[4].occ;
+      out_d.re         = meta_q[4].re;
+      out_d.lpair      = meta_q[4].lpair;
+      out_d.two_layers = meta_q[4].two_layers;
+      out_d.report     = meta_q[4].report;
+      out_d.singular   = meta_q[4].singular;
+      out_d.floored    = meta_q[4].floored;
       for (int j = 0; j < Layers; j++) begin
         for (int i = 0; i < DimBits; i++) begin
           for (int d = 0; d < Dims; d++) begin
@@ -372,16 +397,19 @@ module oyx_demap
     meta_q <= meta_d;
     out_q  <= out_d;
     if (advance) begin
-      prod_q    <= prod_d;
-      weight1_q <= weight1_d;
-      order_q   <= order_d;
-      diff_q    <= diff_d;
-      span2_q   <= span2_d;
-      weight2_q <= weight1_q;
-      wprod_q   <= wprod_d;
-      span3_q   <= span2_q;
-      llr_q     <= llr_d;
-      sat_q     <= sat_d;
+      prod_q      <= prod_d;
+      weight1_q   <= weight1_d;
+      order_q     <= order_d;
+      diff_q      <= diff_d;
+      span2_q     <= span2_d;
+      weight2_q   <= weight1_q;
+      part_low_q  <= part_low_d;
+      part_high_q <= part_high_d;
+      span3_q     <= span2_q;
+      wprod_q     <= wprod_d;
+      span4_q     <= span3_q;
+      llr_q       <= llr_d;
+      sat_q       <= sat_d;
     end
   end
 

@@ -194,39 +194,41 @@ module oyx_filt_row
     end
   end
 
-  // Register the entry
-  cplx_sum_t entry_q;
+  // Register the entry and its row shift
+  cplx_sum_t                   entry_q;
+  logic signed [RowShiftW-1:0] row_shift_q;
 
   always_ff @(posedge clk_i) begin
-    entry_q <= rd_data;
+    entry_q     <= rd_data;
+    row_shift_q <= slot_i[ctl_q[1].slot].row_shift;
   end
 
   // Apply the row shift
-  logic signed [RowShiftW-1:0] row_shift;
-  logic signed [  ScaledW-1:0] scaled_re_d;
-  logic signed [  ScaledW-1:0] scaled_im_d;
-  logic signed [  ScaledW-1:0] scaled_re_q;
-  logic signed [  ScaledW-1:0] scaled_im_q;
-  logic        [    GainW-1:0] gain_q;
+  logic signed [ScaledW-1:0] scaled_re_d;
+  logic signed [ScaledW-1:0] scaled_im_d;
+  logic signed [ScaledW-1:0] scaled_re_q;
+  logic signed [ScaledW-1:0] scaled_im_q;
+  logic        [  GainW-1:0] gain_q;
 
-  assign row_shift = slot_i[ctl_q[2].slot].row_shift;
-
+  // Shift first and round with a narrow add, to keep the wide add out of
+  // this stage. 2v >> sh keeps the rounding bit below v >> sh, and a shift
+  // of sh <= 0 leaves that bit zero.
   function automatic logic signed [ScaledW-1:0] round_shift(input logic signed [SumW-1:0] value,
                                                             input logic signed [RowShiftW-1:0] sh);
     /* verilator lint_off UNUSEDSIGNAL */
-    // The shifted entry fits the scaled width, the top bits are sign copies
-    logic signed [SumW-1:0] result;
+    // The top bits of the shifted value are sign copies
+    logic signed [SumW:0] shifted;
     /* verilator lint_on UNUSEDSIGNAL */
     if (sh > 0) begin
-      result = (value + (SumW'(1) <<< (sh - 1))) >>> sh;
+      shifted = $signed({value, 1'b0}) >>> sh;
     end else begin
-      result = value <<< (-sh);
+      shifted = $signed({value, 1'b0}) <<< (-sh);
     end
-    return ScaledW'(result);
+    return shifted[ScaledW:1] + ScaledW'(shifted[0]);
   endfunction
 
-  assign scaled_re_d = round_shift(entry_q.re, row_shift);
-  assign scaled_im_d = round_shift(entry_q.im, row_shift);
+  assign scaled_re_d = round_shift(entry_q.re, row_shift_q);
+  assign scaled_im_d = round_shift(entry_q.im, row_shift_q);
 
   always_ff @(posedge clk_i) begin
     scaled_re_q <= scaled_re_d;

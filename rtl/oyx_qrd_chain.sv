@@ -73,6 +73,7 @@ module oyx_qrd_chain
   logic [AccumW-1:0] norm1_q;
   logic signed [ShiftW-1:0] shift1_d;
   logic signed [ShiftW-1:0] shift1_q;
+  logic [ShiftW-1:0] capture_shift1_q;
   logic singular1_q;
 
   assign norm = accum_re_i[ctl7_i.pivot];
@@ -105,6 +106,11 @@ module oyx_qrd_chain
     norm1_q     <= norm;
     shift1_q    <= shift1_d;
     singular1_q <= norm_singular;
+  end
+
+  // Register the capture shift, because it fans out to every lane
+  always_ff @(posedge clk_i) begin
+    capture_shift1_q <= ShiftW'(int'(AFrac) - int'(shift1_d));
   end
 
   // Scale the norm into the reciprocal square root input
@@ -158,7 +164,7 @@ module oyx_qrd_chain
   assign capture_valid_o    = start1_q;
   assign capture_ctx_o      = ctx1_q;
   assign capture_pivot_o    = pivot1_q;
-  assign capture_shift_o    = ShiftW'(int'(AFrac) - int'(shift1_q));
+  assign capture_shift_o    = capture_shift1_q;
   assign capture_singular_o = singular1_q || singular_q[ctx1_q];
 
   // Request the reciprocal square root

@@ -174,6 +174,22 @@ module oyx_qrd_lane
     return AW'(value);
   endfunction
 
+  // Add in two halves and pick the upper sum by the lower carry, to avoid a
+  // full-width carry chain in the accumulator loop
+  localparam int unsigned LowW = AccumW / 2;
+  localparam int unsigned HighW = AccumW - LowW;
+
+  function automatic logic signed [AccumW-1:0] add_split(input logic signed [AccumW-1:0] a,
+                                                         input logic signed [AccumW-1:0] b);
+    logic [LowW:0] low;
+    logic [HighW-1:0] high;
+    logic [HighW-1:0] high_carry;
+    low = {1'b0, a[LowW-1:0]} + {1'b0, b[LowW-1:0]};
+    high = a[AccumW-1:LowW] + b[AccumW-1:LowW];
+    high_carry = a[AccumW-1:LowW] + b[AccumW-1:LowW] + 1'b1;
+    return {low[LowW] ? high_carry : high, low[LowW-1:0]};
+  endfunction
+
   // Accumulate pass 1 and write back pass 2
   always_comb begin
     accum_d = accum_q;
@@ -184,8 +200,8 @@ module oyx_qrd_lane
         accum_d.re = AccumW'(prod_q.re);
         accum_d.im = AccumW'(prod_q.im);
       end else begin
-        accum_d.re = accum_q.re + AccumW'(prod_q.re);
-        accum_d.im = accum_q.im + AccumW'(prod_q.im);
+        accum_d.re = add_split(accum_q.re, AccumW'(prod_q.re));
+        accum_d.im = add_split(accum_q.im, AccumW'(prod_q.im));
       end
     end
 
@@ -210,19 +226,28 @@ module oyx_qrd_lane
 
   // Load the coefficient registers
   logic [MaxN-1:0] capture_upper;
-  logic signed [AccumW-1:0] capture_re;
-  logic signed [AccumW-1:0] capture_im;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the range check reads the top bits of the shifted projections
+  logic signed [AccumW:0] shifted_re;
+  logic signed [AccumW:0] shifted_im;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic signed [OperandW-1:0] capture_re;
+  logic signed [OperandW-1:0] capture_im;
 
+  // Shift first and round with a narrow add. 2p >> s keeps the rounding bit
+  // below p >> s, and only the low bits of the sum are needed.
   assign capture_upper = upper_mask(capture_pivot_i);
-  assign capture_re = (accum_q.re + (AccumW'(1) <<< (capture_shift_i - 1))) >>> capture_shift_i;
-  assign capture_im = (accum_q.im + (AccumW'(1) <<< (capture_shift_i - 1))) >>> capture_shift_i;
+  assign shifted_re = $signed({accum_q.re, 1'b0}) >>> capture_shift_i;
+  assign shifted_im = $signed({accum_q.im, 1'b0}) >>> capture_shift_i;
+  assign capture_re = shifted_re[OperandW:1] + OperandW'(shifted_re[0]);
+  assign capture_im = shifted_im[OperandW:1] + OperandW'(shifted_im[0]);
 
   always_comb begin
     coef_d = coef_q;
     for (int c = 0; c < NumCtx; c++) begin
       if (capture_valid_i && capture_ctx_i == CtxW'(c) && capture_upper[Index]) begin
-        coef_d[c].re = OperandW'(capture_re);
-        coef_d[c].im = OperandW'(capture_im);
+        coef_d[c].re = capture_re;
+        coef_d[c].im = capture_im;
       end
       if (y_valid_i && y_ctx_i == CtxW'(c) && LaneIndex == y_pivot_i) begin
         coef_d[c].re = OperandW'(y_i);
@@ -251,10 +276,12 @@ module oyx_qrd_lane
       (round_re < (RoundW'(1) <<< (OperandW - 1))) &&
       (round_im >= -(RoundW'(1) <<< (OperandW - 1))) &&
       (round_im < (RoundW'(1) <<< (OperandW - 1)));
-  assign capture_fits = (capture_re >= -(AccumW'(1) <<< (OperandW - 1))) &&
-      (capture_re < (AccumW'(1) <<< (OperandW - 1))) &&
-      (capture_im >= -(AccumW'(1) <<< (OperandW - 1))) &&
-      (capture_im < (AccumW'(1) <<< (OperandW - 1)));
+  // A shifted value t rounds into range when -2^26 - 1 <= t < 2^26 - 1
+  localparam logic signed [AccumW:0] CaptureHigh = (AccumW + 1)'(2 ** OperandW - 1);
+  localparam logic signed [AccumW:0] CaptureLow = -CaptureHigh - (AccumW + 1)'(2);
+
+  assign capture_fits = (shifted_re >= CaptureLow) && (shifted_re < CaptureHigh) &&
+      (shifted_im >= CaptureLow) && (shifted_im < CaptureHigh);
 
   `OYX_ASSERT(CoefFits,
               (ctl6_i.op == LANE_COEF && is_upper && !singular_i[ctl6_i.ctx]) |-> coef_fits)
