@@ -263,7 +263,7 @@ Registers, queues and the bus
      - ``reg_overflow``, ``limits_flush_soft_reset``
      - ``queue_16_entries``, ``push_refused_full``
    * - Interrupt causes and enables
-     - ``reg_irq``, ``job_short_record``
+     - ``reg_irq``, ``reg_irq_each_entry``, ``job_short_record``
      - ``irq_raised``
    * - STATUS levels and performance counters
      - ``status_levels``, ``flush_status_levels``,

@@ -75,7 +75,9 @@ copy of the repository and never in the design. `make mutants` applies each row
 to its own copy under build/mutants and runs the named test, which must fail.
 Rows were drawn by `scripts/mutants.py draw`, which only appends. A row leaves
 the table only when it does not build or its line is gone. A surviving mutant
-that is accepted carries its reason in the waiver column.
+that is accepted carries its reason in the waiver column. A waiver that begins
+with "equivalent" is not counted as one, because eqy must prove the mutated
+module equal to the original on every run instead.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
@@ -242,9 +244,10 @@ def kind_of(test):
 def commands(test, jobs=1):
     """Build and run commands of one test."""
     kind, _, name = test.partition("/")
+    build = f"build JOBS={jobs} CXX={WORK / 'cxx'}"
     if kind == "unit" and name in OBJECTS:
         make = f"make --no-print-directory -C dv/unit/{name}"
-        return f"{make} build JOBS={jobs}", f"{make} run"
+        return f"{make} {build}", f"{make} run"
     if kind == "tb":
         args = None
         for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines():
@@ -254,7 +257,7 @@ def commands(test, jobs=1):
                 break
         if args is not None:
             make = "make --no-print-directory -C dv/tb"
-            return f"{make} build JOBS={jobs}", f"{make} -s run TEST={name} ARGS='{args}'"
+            return f"{make} {build}", f"{make} -s run TEST={name} ARGS='{args}'"
     sys.exit(f"mutants: FAIL, unknown test {test}")
 
 
@@ -289,18 +292,47 @@ def find_line(lines, row):
     return min(hits, key=lambda i: abs(i - index))
 
 
+def source_files(listing):
+    """SystemVerilog files of a file list, nested lists included."""
+    files = []
+    for line in (ROOT / listing).read_text().splitlines():
+        line = line.split("//", 1)[0].strip()
+        if line.startswith("-f "):
+            files += source_files(line[3:].strip())
+        elif line.endswith(".sv"):
+            files.append(line)
+    return files
+
+
+def prove(row, target, log):
+    """Prove the mutated module equal to the original with eqy, other modules boxed."""
+    top = Path(row["file"]).stem
+    files = source_files("rtl/oyx_sim.f")
+    boxes = [name for f in files
+             for name in re.findall(r"^module\s+(\w+)", (ROOT / f).read_text(), re.M)
+             if name != top]
+    sections = []
+    for side, tree in (("gold", WORK / "base"), ("gate", target)):
+        sources = " ".join(str(tree / f) for f in files)
+        boxed = " ".join(f"--blackboxed-module {name}" for name in boxes)
+        sections.append(f"[{side}]\nread_slang -DSYNTHESIS -I {tree / 'rtl'} {boxed} {sources} "
+                        f"--top {top}\nprep -top {top}\n")
+    # Try SAT first and fall back to PDR, which merges the large identical partitions
+    sections.append("[strategy sat]\nuse sat\ndepth 3\ntimeout 10\n")
+    sections.append("[strategy pdr]\nuse sby\nengine abc pdr\n")
+    (target / "equiv.eqy").write_text("\n".join(sections))
+    status = shell("TMPDIR=/tmp eqy -f -j 1 equiv.eqy", target, log, BUILD_TIMEOUT)
+    if status is None:
+        return "timeout"
+    return "equivalent" if status == 0 and "DONE (PASS" in log.read_text() else "survived"
+
+
 def run_one(row):
+    """Apply a row to its own copy, then build and test it or prove it equivalent."""
     target = WORK / row["id"]
     log = WORK / "logs" / f"{row['id']}.log"
     log.unlink(missing_ok=True)
     copy_tree(target)
-
-    # Reuse the harness objects of the unmutated build
-    objects = OBJECTS[kind_of(row["test"])]
-    (target / objects).mkdir(parents=True)
-    for path in (WORK / "base" / objects).iterdir():
-        if not path.name.startswith("V") and path.suffix in (".o", ".d"):
-            shutil.copy2(path, target / objects)
 
     # Plant the fault
     path = target / row["file"]
@@ -313,6 +345,16 @@ def run_one(row):
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + unquote(row["new"]) + "\n"
     path.write_text("".join(lines))
+
+    if row.get("waiver", "").startswith("equivalent"):
+        return prove(row, target, log), log
+
+    # Reuse the harness objects of the unmutated build
+    objects = OBJECTS[kind_of(row["test"])]
+    (target / objects).mkdir(parents=True)
+    for path in (WORK / "base" / objects).iterdir():
+        if not path.name.startswith("V") and path.suffix in (".o", ".d"):
+            shutil.copy2(path, target / objects)
 
     build, test = commands(row["test"])
     status = shell(build, target, log, BUILD_TIMEOUT)
@@ -327,12 +369,23 @@ def run_one(row):
     return ("survived" if passed else "killed"), log
 
 
+def timed(row):
+    start = time.time()
+    result, log = run_one(row)
+    return result, log, time.time() - start
+
+
 def prepare_base(rows):
     """Build every test's harness unmutated and check that each test passes."""
     base = WORK / "base"
     copy_tree(base)
+
+    # Compile without optimization, because a mutant binary runs for seconds only
+    compiler = WORK / "cxx"
+    compiler.write_text('#!/bin/sh\nexec c++ "$@" -O0\n')
+    compiler.chmod(0o755)
     (WORK / "logs").mkdir(parents=True, exist_ok=True)
-    tests = sorted({r["test"] for r in rows})
+    tests = sorted({r["test"] for r in rows if not r.get("waiver", "").startswith("equivalent")})
     builds = sorted({commands(t, jobs=2)[0] for t in tests})
     print(f"mutants: building {len(builds)} harnesses without a fault", flush=True)
     log = WORK / "logs" / "base.log"
@@ -358,30 +411,37 @@ def run(args):
         return 1
     if args.ids:
         rows = [r for r in rows if r["id"] in args.ids]
+    if not rows:
+        print(f"mutants: FAIL, no rows with ids {' '.join(args.ids)}")
+        return 1
     if not prepare_base(rows):
         return 1
 
-    # Start the slow top-level builds first
-    rows.sort(key=lambda r: (kind_of(r["test"]) != "tb", int(r["id"])))
-    counts = {"killed": 0, "waived": 0, "survived": 0, "not built": 0, "gone": 0,
-              "timeout": 0}
+    # Start the proofs and the slow top-level builds first
+    rows.sort(key=lambda r: (not r.get("waiver", "").startswith("equivalent"),
+                             kind_of(r["test"]) != "tb", int(r["id"])))
+    counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "not built": 0,
+              "gone": 0, "timeout": 0}
     with concurrent.futures.ThreadPoolExecutor(PARALLEL) as pool:
-        jobs = {pool.submit(run_one, row): row for row in rows}
+        jobs = {pool.submit(timed, row): row for row in rows}
         for job in concurrent.futures.as_completed(jobs):
             row = jobs[job]
-            result, log = job.result()
-            if result == "survived" and row.get("waiver"):
+            result, log, seconds = job.result()
+            proof = row.get("waiver", "").startswith("equivalent")
+            if result == "survived" and row.get("waiver") and not proof:
                 result = "waived"
+            test = "eqy" if result == "equivalent" else row["test"]
             counts[result] += 1
-            print(f"{result.upper():9} mutant {row['id']:>3} {row['file']}:{row['line']} "
-                  f"against {row['test']}, log {log.relative_to(ROOT)}", flush=True)
+            print(f"{result.upper():10} mutant {row['id']:>3} {row['file']}:{row['line']} "
+                  f"against {test} in {seconds:.0f} s, log {log.relative_to(ROOT)}", flush=True)
 
-    waived = sum(1 for r in read_table() if r.get("waiver"))
+    waived = sum(1 for r in read_table()
+                 if r.get("waiver") and not r["waiver"].startswith("equivalent"))
     print("mutants: " + ", ".join(f"{n} {k}" for k, n in counts.items())
           + f", {time.time() - start:.0f} s")
     if waived > MAX_WAIVED:
         print(f"mutants: FAIL, {waived} rows are waived and at most {MAX_WAIVED} may be")
-    passed = counts["killed"] + counts["waived"]
+    passed = counts["killed"] + counts["equivalent"] + counts["waived"]
     failed = len(rows) - passed
     print(f"{passed} passed, {failed} failed")
     return 1 if failed or waived > MAX_WAIVED else 0

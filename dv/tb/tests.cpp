@@ -958,3 +958,25 @@ TB_TEST(reset_mid_job, 2000000) {
 }
 
 }  // namespace tb
+
+// Tests that kill surviving mutants
+
+namespace tb {
+namespace {
+
+// Every record takes the IRQ bit of its own queue entry, across the wrap of the entry index
+TB_TEST(reg_irq_each_entry, 2000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  const int count = kQueueEntries + 3;
+  for (int index = 0; index < count; ++index) {
+    const bool irq = (index % 3) != 1;
+    env.submit(tiny_job(env, irq));
+    env.wait_all(kJobTimeout, fmt("job %d", index));
+    env.expect_reg(kRegIrqStatus, irq ? kIrqDone : 0,
+                   fmt("IRQ_STATUS after job %d with IRQ %d", index, irq ? 1 : 0));
+    env.write(kRegIrqStatus, kIrqDone);
+  }
+}
+
+}  // namespace
+}  // namespace tb
