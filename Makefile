@@ -19,7 +19,7 @@ export UNIT_TBS TOP_TESTS
 
 .PHONY: ci lint elab format test coverage formal mutants synth pnr model accuracy ranges corners
 
-ci: lint elab model accuracy corners test
+ci: lint elab model accuracy corners test coverage formal mutants
 
 lint:
 	@echo "lint: verilator -Wall on $(SIM_F), top $(TOP)"
@@ -66,6 +66,9 @@ corners:
 coverage:
 	scripts/coverage
 
-formal synth pnr:
-	@echo "$@: FAIL, this target is not implemented yet" >&2
-	@exit 1
+# SymbiYosys proofs of the queues, banks, slots and AXI counters
+formal:
+	$(MAKE) --no-print-directory -C dv/formal formal
+
+# Synthesis and layout with the OpenROAD flow, outside CI
+include syn/syn.mk

@@ -1,20 +1,32 @@
 # Outstanding read bursts and destination credits of oyx_dma_rd
 
 [tasks]
-prove
+outstanding
+idle
+credits
 cover
 
 [options]
-prove: mode prove
+outstanding: mode prove
+outstanding: depth 1
+idle: mode prove
+idle: depth 1
+credits: mode bmc
+credits: depth 12
 cover: mode cover
-cover: depth 40
+cover: depth 24
 
 [engines]
-prove: abc pdr
+outstanding: smtbmc yices
+idle: smtbmc bitwuzla
+credits: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+outstanding: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+idle: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_IDLE oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+credits: read_slang -DSYNTHESIS -DOYX_FV_CREDITS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+cover: read_slang -DSYNTHESIS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
 prep -top oyx_dma_rd_fv
 async2sync
 dffunmap

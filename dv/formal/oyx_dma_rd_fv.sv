@@ -21,26 +21,29 @@ module oyx_dma_rd_fv
     input logic                  m_axi_rvalid_i
 );
 
-  localparam int unsigned CountW = 10;
-  localparam int unsigned PendingW = 5;
-  localparam logic [CountW-1:0] HnCap = CountW'(HnStageBeats);
-  localparam logic [CountW-1:0] IqCap = CountW'(IqBufBeats);
+  localparam int unsigned CountW = 9;
+  localparam int unsigned TrackDepth = MaxReadsOutstanding;
+  localparam int unsigned TrackPtrW = $clog2(TrackDepth);
+  localparam int unsigned TrackLevelW = $clog2(TrackDepth + 1);
+  localparam int unsigned CmdPtrW = $clog2(CmdQueueDepth);
+  localparam int unsigned CmdLevelW = $clog2(CmdQueueDepth + 1);
+  localparam logic [NumStreams-1:0][CountW-1:0] Cap = {CountW'(IqBufBeats), CountW'(HnStageBeats)};
 
-  logic                          hn_cmd_ready;
-  logic                          iq_cmd_ready;
-  logic                          hn_beat_valid;
-  rd_beat_t                      hn_beat;
-  logic                          iq_beat_valid;
-  rd_beat_t                      iq_beat;
-  logic       [  NumSlots-1:0]   slot_busy;
-  logic                          rd_err_valid;
-  slot_t                         rd_err_slot;
-  addr_t                         rd_err_addr;
-  logic       [    AxiIdW-1:0]   m_axi_arid;
-  addr_t                         m_axi_araddr;
-  logic       [   AxiLenW-1:0]   m_axi_arlen;
-  logic                          m_axi_arvalid;
-  logic                          m_axi_rready;
+  logic                  hn_cmd_ready;
+  logic                  iq_cmd_ready;
+  logic                  hn_beat_valid;
+  rd_beat_t              hn_beat;
+  logic                  iq_beat_valid;
+  rd_beat_t              iq_beat;
+  logic [  NumSlots-1:0] slot_busy;
+  logic                  rd_err_valid;
+  slot_t                 rd_err_slot;
+  addr_t                 rd_err_addr;
+  logic [    AxiIdW-1:0] m_axi_arid;
+  addr_t                 m_axi_araddr;
+  logic [   AxiLenW-1:0] m_axi_arlen;
+  logic                  m_axi_arvalid;
+  logic                  m_axi_rready;
 
   oyx_dma_rd dut (
       .clk_i          (clk_i),
@@ -80,12 +83,15 @@ module oyx_dma_rd_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
   // Observe handshakes
-  logic                ar_fire;
-  logic                r_fire;
-  logic                r_iq;
-  logic                r_end;
-  logic                idle;
-  logic [RdOutW-1:0]   out_count;
+  logic                                    ar_fire;
+  logic                                    r_fire;
+  logic                                    r_iq;
+  logic                                    r_end;
+  logic                                    idle;
+  logic [                    RdOutW-1:0]   out_count;
+  logic [NumStreams-1:0]                   beat_valid;
+  logic [NumStreams-1:0][CreditRetW-1:0]   credit_ret;
+  logic [NumStreams-1:0][    AxiIdW-1:0]   stream_id;
 
   assign ar_fire = m_axi_arvalid && m_axi_arready_i;
   assign r_fire = m_axi_rvalid_i && m_axi_rready;
@@ -93,38 +99,24 @@ module oyx_dma_rd_fv
   assign r_end = dut.r_burst_end;
   assign idle = (slot_busy == '0);
   assign out_count = dut.out_q;
+  assign beat_valid = {iq_beat_valid, hn_beat_valid};
+  assign credit_ret = {iq_credit_i, hn_credit_i};
+  assign stream_id = {ArIdIq, ArIdHn};
 
-  // Count bursts accepted on AR per ID, beats reserved and not yet delivered, and beats held by
-  // the consumer
-  logic [PendingW-1:0] hn_bus_q;
-  logic [PendingW-1:0] iq_bus_q;
-  logic [  CountW-1:0] hn_reserved_q;
-  logic [  CountW-1:0] iq_reserved_q;
-  logic [  CountW-1:0] hn_held_q;
-  logic [  CountW-1:0] iq_held_q;
-  logic [  CountW-1:0] hn_granted;
-  logic [  CountW-1:0] iq_granted;
-
-  assign hn_granted = dut.grant[StreamHn] ? CountW'(dut.burst_beats[StreamHn]) : '0;
-  assign iq_granted = dut.grant[StreamIq] ? CountW'(dut.burst_beats[StreamIq]) : '0;
+  // Count bursts accepted on AR and not finished, and beats held by the consumer, per stream
+  logic [NumStreams-1:0][CountW-1:0] bus_q;
+  logic [NumStreams-1:0][CountW-1:0] held_q;
 
   always_ff @(posedge clk_i) begin
-    if (!rst_ni || clear_i) begin
-      hn_bus_q      <= '0;
-      iq_bus_q      <= '0;
-      hn_reserved_q <= '0;
-      iq_reserved_q <= '0;
-      hn_held_q     <= '0;
-      iq_held_q     <= '0;
-    end else begin
-      hn_bus_q <= hn_bus_q + PendingW'(ar_fire && (m_axi_arid == ArIdHn)) -
-          PendingW'(r_fire && r_end && !r_iq);
-      iq_bus_q <= iq_bus_q + PendingW'(ar_fire && (m_axi_arid == ArIdIq)) -
-          PendingW'(r_fire && r_end && r_iq);
-      hn_reserved_q <= hn_reserved_q + hn_granted - CountW'(hn_beat_valid);
-      iq_reserved_q <= iq_reserved_q + iq_granted - CountW'(iq_beat_valid);
-      hn_held_q <= hn_held_q + CountW'(hn_beat_valid) - CountW'(hn_credit_i);
-      iq_held_q <= iq_held_q + CountW'(iq_beat_valid) - CountW'(iq_credit_i);
+    for (int s = 0; s < NumStreams; s++) begin
+      if (!rst_ni || clear_i) begin
+        bus_q[s]  <= '0;
+        held_q[s] <= '0;
+      end else begin
+        bus_q[s] <= bus_q[s] + CountW'(ar_fire && (m_axi_arid == stream_id[s])) -
+            CountW'(r_fire && r_end && (r_iq == (s == StreamIq)));
+        held_q[s] <= held_q[s] + CountW'(beat_valid[s]) - CountW'(credit_ret[s]);
+      end
     end
   end
 
@@ -136,35 +128,229 @@ module oyx_dma_rd_fv
     if (iq_cmd_valid_i && !iq_cmd_i.is_noise) assume (iq_cmd_i.beats != '0);
     if (m_axi_rvalid_i) begin
       assume ((m_axi_rid_i == ArIdHn) || (m_axi_rid_i == ArIdIq));
-      assume (r_iq ? (iq_bus_q != '0) : (hn_bus_q != '0));
+      assume (bus_q[r_iq] != '0);
     end
-    assume (CountW'(hn_credit_i) <= hn_held_q);
-    assume (CountW'(iq_credit_i) <= iq_held_q);
+    assume (CountW'(hn_credit_i) <= held_q[StreamHn]);
+    assume (CountW'(iq_credit_i) <= held_q[StreamIq]);
     if (clear_i) assume (idle);
   end
 
-  // Outstanding bursts and credits
-  always_comb begin
-    if (rst_ni && !first_q) begin
-      assert (32'(out_count) <= MaxReadsOutstanding);
-      assert (32'(hn_bus_q) + 32'(iq_bus_q) <= MaxReadsOutstanding);
-      assert (32'(out_count) == 32'(hn_bus_q) + 32'(iq_bus_q) + 32'(m_axi_arvalid));
-      assert (!(r_fire && r_end && (out_count == '0)));
-      if (idle) assert ((out_count == '0) && !m_axi_arvalid);
-      assert (32'(out_count) == 32'(dut.track_level[StreamHn]) + 32'(dut.track_level[StreamIq]));
-      assert (dut.credit_q[StreamHn] <= CreditW'(HnStageBeats));
-      assert (dut.credit_q[StreamIq] <= CreditW'(IqBufBeats));
-      assert (CountW'(dut.credit_q[StreamHn]) + hn_reserved_q + hn_held_q == HnCap);
-      assert (CountW'(dut.credit_q[StreamIq]) + iq_reserved_q + iq_held_q == IqCap);
-      if (hn_granted != '0) assert (CountW'(dut.credit_q[StreamHn]) >= hn_granted);
-      if (iq_granted != '0) assert (CountW'(dut.credit_q[StreamIq]) >= iq_granted);
+  // Copy the queue and tracker state of both streams
+  rd_cmd_t   [NumStreams-1:0][CmdQueueDepth-1:0] cmd_mem;
+  logic      [NumStreams-1:0][      CmdPtrW-1:0] cmd_rd_ptr;
+  logic      [NumStreams-1:0][      CmdPtrW-1:0] cmd_wr_ptr;
+  logic      [NumStreams-1:0][    CmdLevelW-1:0] cmd_level;
+  rd_burst_t [NumStreams-1:0][   TrackDepth-1:0] track_mem;
+  logic      [NumStreams-1:0][    TrackPtrW-1:0] track_rd_ptr;
+  logic      [NumStreams-1:0][    TrackPtrW-1:0] track_wr_ptr;
+  logic      [NumStreams-1:0][  TrackLevelW-1:0] track_level;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_copy
+    for (genvar i = 0; i < CmdQueueDepth; i++) begin : g_cmd
+      assign cmd_mem[s][i] = dut.gen_stream[s].u_cmd_queue.mem_q[i];
+    end
+    for (genvar i = 0; i < TrackDepth; i++) begin : g_track
+      assign track_mem[s][i] = dut.gen_stream[s].u_track.mem_q[i];
+    end
+    assign cmd_rd_ptr[s] = dut.gen_stream[s].u_cmd_queue.rd_ptr_q;
+    assign cmd_wr_ptr[s] = dut.gen_stream[s].u_cmd_queue.wr_ptr_q;
+    assign cmd_level[s] = dut.gen_stream[s].u_cmd_queue.level_q;
+    assign track_rd_ptr[s] = dut.gen_stream[s].u_track.rd_ptr_q;
+    assign track_wr_ptr[s] = dut.gen_stream[s].u_track.wr_ptr_q;
+    assign track_level[s] = dut.gen_stream[s].u_track.level_q;
+  end
+
+  // Mark live entries
+  logic [NumStreams-1:0][CmdQueueDepth-1:0] cmd_live;
+  logic [NumStreams-1:0][   TrackDepth-1:0] track_live;
+  logic [NumStreams-1:0][   TrackDepth-1:0] track_newest;
+  logic [NumStreams-1:0][   TrackDepth-1:0] track_followed;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_live
+    for (genvar i = 0; i < CmdQueueDepth; i++) begin : g_cmd
+      assign cmd_live[s][i] = CmdLevelW'(CmdPtrW'(i - 32'(cmd_rd_ptr[s]))) < cmd_level[s];
+    end
+    for (genvar i = 0; i < TrackDepth; i++) begin : g_track
+      assign track_live[s][i] = TrackLevelW'(TrackPtrW'(i - 32'(track_rd_ptr[s]))) <
+          track_level[s];
+      assign track_newest[s][i] = (TrackPtrW'(i + 1) == track_wr_ptr[s]);
+      assign track_followed[s][i] = track_live[s][(i+1)%TrackDepth] &&
+          track_mem[s][(i+1)%TrackDepth].cmd_last;
     end
   end
+
+  // Queue and tracker pointers
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        assert (32'(cmd_level[s]) <= CmdQueueDepth);
+        assert (cmd_wr_ptr[s] == CmdPtrW'(cmd_rd_ptr[s] + cmd_level[s]));
+        assert (32'(track_level[s]) <= TrackDepth);
+        assert (track_wr_ptr[s] == TrackPtrW'(track_rd_ptr[s] + track_level[s]));
+      end
+    end
+  end
+
+`ifdef OYX_FV_OUTSTANDING
+  // Outstanding bursts: issued, on the bus and tracked agree
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      for (int s = 0; s < NumStreams; s++) begin
+        assert (32'(track_level[s]) == 32'(bus_q[s]) +
+                32'(m_axi_arvalid && (m_axi_arid == stream_id[s])));
+      end
+      if (m_axi_arvalid) assert ((m_axi_arid == ArIdHn) || (m_axi_arid == ArIdIq));
+      assert (32'(out_count) == 32'(track_level[StreamHn]) + 32'(track_level[StreamIq]));
+      assert (32'(out_count) <= MaxReadsOutstanding);
+      assert (32'(bus_q[StreamHn]) + 32'(bus_q[StreamIq]) <= MaxReadsOutstanding);
+      assert (!(r_fire && r_end && (out_count == '0)));
+      for (int s = 0; s < NumStreams; s++) begin
+        if (dut.grant[s]) assert (dut.credit_q[s] >= CreditW'(dut.burst_beats[s]));
+      end
+    end
+  end
+`endif
+
+`ifdef OYX_FV_IDLE
+  // Count commands per stream and slot in the queue, and by their final burst in the tracker.
+  // Each count is checked against one structure alone, which keeps the induction step small.
+  localparam int unsigned SlotCountW = 4;
+
+  logic [NumStreams-1:0][NumSlots-1:0][SlotCountW-1:0] queued_q;
+  logic [NumStreams-1:0][NumSlots-1:0][SlotCountW-1:0] tracked_q;
+  logic [NumStreams-1:0][NumSlots-1:0][SlotCountW-1:0] queued;
+  logic [NumStreams-1:0][NumSlots-1:0][SlotCountW-1:0] tracked;
+  logic [NumStreams-1:0]                               track_pop;
+  logic                                                order_ok;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : g_track_pop
+    assign track_pop[s] = r_fire && r_end && (r_iq == (s == StreamIq));
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      for (int t = 0; t < NumSlots; t++) begin
+        if (!rst_ni || clear_i) begin
+          queued_q[s][t]  <= '0;
+          tracked_q[s][t] <= '0;
+        end else begin
+          queued_q[s][t] <= queued_q[s][t] +
+              SlotCountW'(dut.cmd_valid[s] && dut.cmd_ready[s] && (dut.cmd[s].slot == slot_t'(t))) -
+              SlotCountW'(dut.head_pop[s] && (dut.head[s].slot == slot_t'(t)));
+          tracked_q[s][t] <= tracked_q[s][t] +
+              SlotCountW'(dut.head_pop[s] && (dut.head[s].slot == slot_t'(t))) -
+              SlotCountW'(track_pop[s] && dut.track[s].cmd_last && (dut.track[s].slot == slot_t'(t)));
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int s = 0; s < NumStreams; s++) begin
+      for (int t = 0; t < NumSlots; t++) begin
+        queued[s][t]  = '0;
+        tracked[s][t] = '0;
+        for (int i = 0; i < CmdQueueDepth; i++) begin
+          queued[s][t] += SlotCountW'(cmd_live[s][i] && (cmd_mem[s][i].slot == slot_t'(t)));
+        end
+        for (int i = 0; i < TrackDepth; i++) begin
+          tracked[s][t] += SlotCountW'(track_live[s][i] && track_mem[s][i].cmd_last &&
+                                       (track_mem[s][i].slot == slot_t'(t)));
+        end
+      end
+      for (int i = 0; i < TrackDepth; i++) begin
+        if (track_live[s][i] && !track_mem[s][i].cmd_last) begin
+          if (track_newest[s][i] ? !dut.second_q[s] : !track_followed[s][i]) order_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Idle slots: nothing queued, issued or tracked
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (order_ok);
+      for (int s = 0; s < NumStreams; s++) begin
+        if (dut.second_q[s]) assert (cmd_level[s] != '0);
+        for (int t = 0; t < NumSlots; t++) begin
+          assert (queued_q[s][t] == queued[s][t]);
+          assert (tracked_q[s][t] == tracked[s][t]);
+        end
+      end
+      for (int t = 0; t < NumSlots; t++) begin
+        assert (32'(dut.pend_q[t]) == 32'(queued_q[StreamHn][t]) + 32'(queued_q[StreamIq][t]) +
+                32'(tracked_q[StreamHn][t]) + 32'(tracked_q[StreamIq][t]));
+      end
+      if (idle) assert ((out_count == '0) && !m_axi_arvalid);
+    end
+  end
+`endif
+
+`ifdef OYX_FV_CREDITS
+  // Sum the beats of tracked bursts, checked against the tracker alone
+  logic [NumStreams-1:0][CountW-1:0] track_beats_q;
+  logic [NumStreams-1:0][CountW-1:0] track_beats;
+  logic                              shape_ok;
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (!rst_ni || clear_i) begin
+        track_beats_q[s] <= '0;
+      end else begin
+        track_beats_q[s] <= track_beats_q[s] +
+            (dut.grant[s] ? CountW'(dut.burst_beats[s]) : '0) -
+            ((r_fire && r_end && (r_iq == (s == StreamIq))) ? CountW'(dut.track[s].len) + 1'b1 : '0);
+      end
+    end
+  end
+
+  always_comb begin
+    shape_ok = 1'b1;
+    for (int s = 0; s < NumStreams; s++) begin
+      track_beats[s] = '0;
+      for (int i = 0; i < TrackDepth; i++) begin
+        if (track_live[s][i]) begin
+          track_beats[s] += CountW'(track_mem[s][i].len) + 1'b1;
+          if (32'(track_mem[s][i].len) >= (1 << CmdBeatsW) - 1) shape_ok = 1'b0;
+        end
+      end
+      for (int i = 0; i < CmdQueueDepth; i++) begin
+        if (cmd_live[s][i] && !cmd_mem[s][i].is_noise && (cmd_mem[s][i].beats == '0)) begin
+          shape_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Credits: free, reserved for beats not yet delivered and held by the consumer add up to the
+  // buffer size
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (shape_ok);
+      for (int s = 0; s < NumStreams; s++) begin
+        assert (track_beats_q[s] == track_beats[s]);
+        if (dut.second_q[s]) begin
+          assert (cmd_level[s] != '0);
+          assert (dut.cmd_beats[s] > dut.page_left[s]);
+        end
+        if (track_level[s] == '0) assert (dut.beat_cnt_q[s] == '0);
+        else assert (dut.beat_cnt_q[s] <= track_mem[s][track_rd_ptr[s]].len);
+        assert (CountW'(dut.credit_q[s]) + track_beats_q[s] - CountW'(dut.beat_cnt_q[s]) +
+                CountW'(dut.beat_valid_q[s]) + held_q[s] == Cap[s]);
+        assert (CountW'(dut.credit_q[s]) <= Cap[s]);
+        assert (held_q[s] <= Cap[s]);
+        if (!clear_i) assert (CountW'(dut.credit_q[s]) + CountW'(credit_ret[s]) <= Cap[s]);
+        if (dut.grant[s]) assert (dut.credit_q[s] >= CreditW'(dut.burst_beats[s]));
+      end
+    end
+  end
+`endif
 
   // Reach eight bursts outstanding
   always_comb begin
     if (rst_ni && !first_q) begin
-      cover (32'(hn_bus_q) + 32'(iq_bus_q) == MaxReadsOutstanding);
+      cover (32'(bus_q[StreamHn]) + 32'(bus_q[StreamIq]) == MaxReadsOutstanding);
     end
   end
 

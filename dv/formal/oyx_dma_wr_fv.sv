@@ -1,0 +1,283 @@
+// DMA write counters proof harness
+
+module oyx_dma_wr_fv
+  import oyx_pkg::*;
+  import oyx_dma_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 clear_i,
+    input logic                 wr_valid_i,
+    input wr_beat_t             wr_i,
+    input logic                 m_axi_awready_i,
+    input logic                 m_axi_wready_i,
+    input logic    [AxiIdW-1:0] m_axi_bid_i,
+    input logic    [       1:0] m_axi_bresp_i,
+    input logic                 m_axi_bvalid_i
+);
+
+  localparam int unsigned CountW = 5;
+  localparam int unsigned QueueDepth = MaxWritesOutstanding;
+  localparam int unsigned PtrW = $clog2(QueueDepth);
+  localparam int unsigned QueueLevelW = $clog2(QueueDepth + 1);
+  localparam int unsigned BlockW = $clog2(WrBufBeats + 1);
+  localparam int unsigned NumQueues = 3;
+  localparam int unsigned QueueReady = 0;
+  localparam int unsigned QueueResp = 1;
+  localparam int unsigned QueueData = 2;
+
+  logic                      wr_ready;
+  logic       [NumSlots-1:0] slot_busy;
+  logic                      wr_err_valid;
+  slot_t                     wr_err_slot;
+  addr_t                     wr_err_addr;
+  logic       [  AxiIdW-1:0] m_axi_awid;
+  addr_t                     m_axi_awaddr;
+  logic       [ AxiLenW-1:0] m_axi_awlen;
+  logic                      m_axi_awvalid;
+  beat_t                     m_axi_wdata;
+  strb_t                     m_axi_wstrb;
+  logic                      m_axi_wlast;
+  logic                      m_axi_wvalid;
+  logic                      m_axi_bready;
+
+  oyx_dma_wr dut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .wr_valid_i     (wr_valid_i),
+      .wr_i           (wr_i),
+      .wr_ready_o     (wr_ready),
+      .slot_busy_o    (slot_busy),
+      .wr_err_valid_o (wr_err_valid),
+      .wr_err_slot_o  (wr_err_slot),
+      .wr_err_addr_o  (wr_err_addr),
+      .m_axi_awid_o   (m_axi_awid),
+      .m_axi_awaddr_o (m_axi_awaddr),
+      .m_axi_awlen_o  (m_axi_awlen),
+      .m_axi_awvalid_o(m_axi_awvalid),
+      .m_axi_awready_i(m_axi_awready_i),
+      .m_axi_wdata_o  (m_axi_wdata),
+      .m_axi_wstrb_o  (m_axi_wstrb),
+      .m_axi_wlast_o  (m_axi_wlast),
+      .m_axi_wvalid_o (m_axi_wvalid),
+      .m_axi_wready_i (m_axi_wready_i),
+      .m_axi_bid_i    (m_axi_bid_i),
+      .m_axi_bresp_i  (m_axi_bresp_i),
+      .m_axi_bvalid_i (m_axi_bvalid_i),
+      .m_axi_bready_o (m_axi_bready)
+  );
+
+  // Start in reset
+  logic first_q = 1'b1;
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  // Observe handshakes
+  logic                  in_fire;
+  beat_addr_t            in_addr;
+  logic                  aw_fire;
+  logic                  w_fire;
+  logic                  b_fire;
+  logic                  idle;
+  logic       [WrOutW-1:0] out_count;
+
+  assign in_fire = wr_valid_i && wr_ready;
+  assign in_addr = wr_i.addr[AxiAddrW-1:BeatBytesW];
+  assign aw_fire = m_axi_awvalid && m_axi_awready_i;
+  assign w_fire = m_axi_wvalid && m_axi_wready_i;
+  assign b_fire = m_axi_bvalid_i && m_axi_bready;
+  assign idle = (slot_busy == '0);
+  assign out_count = dut.out_q;
+
+  // Follow blocks, bursts accepted on AW and not answered, and bursts whose data has all been sent
+  logic                in_block_q;
+  beat_addr_t          next_addr_q;
+  slot_t               block_slot_q;
+  logic   [BlockW-1:0] block_beats_q;
+  logic   [CountW-1:0] bus_q;
+  logic   [CountW-1:0] sent_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      in_block_q    <= 1'b0;
+      block_beats_q <= '0;
+      bus_q         <= '0;
+      sent_q        <= '0;
+    end else begin
+      if (in_fire) begin
+        in_block_q    <= !wr_i.last;
+        next_addr_q   <= in_addr + 1'b1;
+        block_slot_q  <= wr_i.slot;
+        block_beats_q <= wr_i.last ? '0 : block_beats_q + 1'b1;
+      end
+      bus_q  <= bus_q + CountW'(aw_fire) - CountW'(b_fire);
+      sent_q <= sent_q + CountW'(w_fire && m_axi_wlast) - CountW'(b_fire);
+    end
+  end
+
+  // Environment: blocks of consecutive beats of one slot and at most 64 beats, a slave that
+  // answers only bursts whose data it has taken, and a clear only with no transfer outstanding
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    if (wr_valid_i && wr_ready) begin
+      if (!in_block_q) begin
+        assume (wr_i.first);
+      end else begin
+        assume (!wr_i.first);
+        assume (in_addr == next_addr_q);
+        assume (wr_i.slot == block_slot_q);
+      end
+      if (32'(block_beats_q) == WrBufBeats - 1) assume (wr_i.last);
+    end
+    if (m_axi_bvalid_i) assume ((sent_q != '0) && (m_axi_bid_i == AwIdLlr));
+    if (clear_i) assume (idle);
+  end
+
+  // Copy the burst, response and data queues
+  logic [NumQueues-1:0][       PtrW-1:0] rd_ptr;
+  logic [NumQueues-1:0][       PtrW-1:0] wr_ptr;
+  logic [NumQueues-1:0][QueueLevelW-1:0] level;
+  logic [NumQueues-1:0][ QueueDepth-1:0] live;
+  wr_burst_t [QueueDepth-1:0] ready_mem;
+  wr_resp_t  [QueueDepth-1:0] resp_mem;
+  logic      [QueueDepth-1:0][AxiLenW-1:0] data_mem;
+
+  assign rd_ptr[QueueReady] = dut.u_ready.rd_ptr_q;
+  assign wr_ptr[QueueReady] = dut.u_ready.wr_ptr_q;
+  assign level[QueueReady]  = dut.u_ready.level_q;
+  assign rd_ptr[QueueResp]  = dut.u_resp.rd_ptr_q;
+  assign wr_ptr[QueueResp]  = dut.u_resp.wr_ptr_q;
+  assign level[QueueResp]   = dut.u_resp.level_q;
+  assign rd_ptr[QueueData]  = dut.u_wq.rd_ptr_q;
+  assign wr_ptr[QueueData]  = dut.u_wq.wr_ptr_q;
+  assign level[QueueData]   = dut.u_wq.level_q;
+
+  for (genvar i = 0; i < QueueDepth; i++) begin : g_copy
+    assign ready_mem[i] = dut.u_ready.mem_q[i];
+    assign resp_mem[i]  = dut.u_resp.mem_q[i];
+    assign data_mem[i]  = dut.u_wq.mem_q[i];
+    for (genvar q = 0; q < NumQueues; q++) begin : g_live
+      assign live[q][i] = QueueLevelW'(PtrW'(i - 32'(rd_ptr[q]))) < level[q];
+    end
+  end
+
+  // Last beats read from the buffer and not yet sent
+  logic [1:0] lasts_pending;
+
+  assign lasts_pending = 2'(dut.inflight_q && dut.inflight_last_q) +
+      2'(dut.skid_valid_q && dut.skid_last_q) + 2'(dut.wvalid_q && dut.wlast_q);
+
+  // Queue pointers and the data pipeline
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      for (int q = 0; q < NumQueues; q++) begin
+        assert (32'(level[q]) <= QueueDepth);
+        assert (wr_ptr[q] == PtrW'(rd_ptr[q] + level[q]));
+      end
+      assert (!(dut.inflight_q && dut.skid_valid_q));
+      assert (32'(block_beats_q) < WrBufBeats);
+      assert (32'(dut.open_cnt_q) <= 32'(block_beats_q));
+      assert ((dut.open_cnt_q != '0) == (in_block_q && (next_addr_q[PageBeatW-1:0] != '0)));
+      if (level[QueueData] == '0) assert (dut.w_cnt_q == '0);
+      else assert (dut.w_cnt_q <= data_mem[rd_ptr[QueueData]]);
+    end
+  end
+
+`ifdef OYX_FV_OUTSTANDING
+  // Outstanding bursts: issued, on the bus, waiting for data and waiting for a response agree
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (32'(out_count) <= MaxWritesOutstanding);
+      assert (32'(bus_q) <= MaxWritesOutstanding);
+      assert (32'(out_count) == 32'(level[QueueResp]));
+      assert (32'(out_count) == 32'(bus_q) + 32'(m_axi_awvalid));
+      assert (32'(bus_q) == 32'(level[QueueData]) + 32'(lasts_pending) + 32'(sent_q));
+      assert (!(b_fire && (out_count == '0)));
+    end
+  end
+`endif
+
+`ifdef OYX_FV_IDLE
+  // Count bursts per slot in the burst and response queues, each checked against its queue alone
+  localparam int unsigned SlotCountW = 4;
+
+  logic [NumSlots-1:0][SlotCountW-1:0] ready_q;
+  logic [NumSlots-1:0][SlotCountW-1:0] resp_q;
+  logic [NumSlots-1:0][SlotCountW-1:0] ready_count;
+  logic [NumSlots-1:0][SlotCountW-1:0] resp_count;
+  logic                                open;
+
+  assign open = (dut.open_cnt_q != '0);
+
+  always_ff @(posedge clk_i) begin
+    for (int t = 0; t < NumSlots; t++) begin
+      if (!rst_ni || clear_i) begin
+        ready_q[t] <= '0;
+        resp_q[t]  <= '0;
+      end else begin
+        ready_q[t] <= ready_q[t] +
+            SlotCountW'(in_fire && dut.in_ends && (dut.closed.slot == slot_t'(t))) -
+            SlotCountW'(dut.aw_load && (dut.ready_burst.slot == slot_t'(t)));
+        resp_q[t] <= resp_q[t] +
+            SlotCountW'(dut.aw_load && (dut.ready_burst.slot == slot_t'(t))) -
+            SlotCountW'(b_fire && (dut.resp_head.slot == slot_t'(t)));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumSlots; t++) begin
+      ready_count[t] = '0;
+      resp_count[t]  = '0;
+      for (int i = 0; i < QueueDepth; i++) begin
+        ready_count[t] += SlotCountW'(live[QueueReady][i] && (ready_mem[i].slot == slot_t'(t)));
+        resp_count[t]  += SlotCountW'(live[QueueResp][i] && (resp_mem[i].slot == slot_t'(t)));
+      end
+    end
+  end
+
+  // Idle slots: no burst open, queued, issued or being sent
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (32'(out_count) == 32'(level[QueueResp]));
+      assert (32'(out_count) == 32'(bus_q) + 32'(m_axi_awvalid));
+      assert (32'(bus_q) == 32'(level[QueueData]) + 32'(lasts_pending) + 32'(sent_q));
+      for (int t = 0; t < NumSlots; t++) begin
+        assert (ready_q[t] == ready_count[t]);
+        assert (resp_q[t] == resp_count[t]);
+        assert (32'(dut.pend_q[t]) == 32'(open && (block_slot_q == slot_t'(t))) +
+                32'(ready_q[t]) + 32'(resp_q[t]));
+      end
+      if (dut.inflight_q && !dut.inflight_last_q) assert (level[QueueData] != '0);
+      if (dut.skid_valid_q && !dut.skid_last_q) begin
+        assert ((level[QueueData] != '0) || (dut.inflight_q && dut.inflight_last_q));
+      end
+      if (dut.wvalid_q && !dut.wlast_q) begin
+        assert ((level[QueueData] != '0) || (dut.inflight_q && dut.inflight_last_q) ||
+                (dut.skid_valid_q && dut.skid_last_q));
+      end
+      if (idle) assert ((out_count == '0) && !m_axi_awvalid && !m_axi_wvalid);
+    end
+  end
+`endif
+
+`ifdef OYX_FV_BUFFER
+  // Buffer level: bounded check only, because an exact beat count over the queues does not
+  // close by induction within the time budget
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (32'(dut.level_q) <= WrBufBeats);
+      if (idle) assert (dut.level_q == '0);
+      if (in_fire && !dut.in_starts) assert (32'(dut.open_cnt_q) < WrBufBeats);
+    end
+  end
+`endif
+
+  // Reach eight bursts outstanding
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      cover (32'(bus_q) == MaxWritesOutstanding);
+    end
+  end
+
+endmodule

@@ -1,0 +1,274 @@
+// Filter bank ownership proof harness
+
+module oyx_job_banks_fv
+  import oyx_pkg::*;
+(
+    input logic      clk_i,
+    input logic      rst_ni,
+    input logic      clear_i,
+    input logic      pair_push_i,
+    input pair_cmd_t pair_i,
+    input logic      pick_i,
+    input logic      qr_bank_ready_i,
+    input logic      qr_bank_done_i,
+    input logic      eq_pair_ready_i,
+    input logic      eq_bank_release_i
+);
+
+  localparam int unsigned PairDepth = 4;
+  localparam int unsigned PtrW = $clog2(PairDepth);
+  localparam int unsigned PairLevelW = $clog2(PairDepth + 1);
+
+  // The pair store does not look at its data, so only the watched pair carries a nonzero value
+  localparam pair_cmd_t Marker = pair_cmd_t'(1);
+
+  logic                                    pair_space;
+  logic                                    qr_bank_valid;
+  logic                                    qr_bank;
+  logic                                    eq_pair_valid;
+  eq_pair_t                                eq_pair;
+  bank_state_e [NumBanks-1:0]              bank_state;
+  logic                                    qr_grant;
+  logic                                    idle;
+
+  oyx_job_banks dut (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .clear_i          (clear_i),
+      .pair_push_i      (pair_push_i),
+      .pair_i           (pair_i),
+      .pair_space_o     (pair_space),
+      .qr_bank_valid_o  (qr_bank_valid),
+      .qr_bank_o        (qr_bank),
+      .qr_bank_ready_i  (qr_bank_ready_i),
+      .qr_bank_done_i   (qr_bank_done_i),
+      .eq_pair_valid_o  (eq_pair_valid),
+      .eq_pair_o        (eq_pair),
+      .eq_pair_ready_i  (eq_pair_ready_i),
+      .eq_bank_release_i(eq_bank_release_i),
+      .bank_state_o     (bank_state),
+      .qr_grant_o       (qr_grant),
+      .idle_o           (idle)
+  );
+
+  // Start in reset
+  logic first_q = 1'b1;
+  always_ff @(posedge clk_i) first_q <= 1'b0;
+
+  // Observe handshakes
+  logic grant;
+  logic eq_fire;
+  logic restart;
+
+  assign grant = qr_bank_valid && qr_bank_ready_i;
+  assign eq_fire = eq_pair_valid && eq_pair_ready_i;
+  assign restart = !rst_ni || clear_i;
+
+  // Follow the bank the QR side holds and the banks the equalizer holds, oldest first
+  logic       qr_holds_q;
+  logic       qr_held_q;
+  logic [1:0] eq_count_q;
+  logic       eq_oldest_q;
+  logic       eq_newest_q;
+
+  always_ff @(posedge clk_i) begin
+    if (restart) begin
+      qr_holds_q <= 1'b0;
+      eq_count_q <= '0;
+    end else begin
+      if (grant) begin
+        qr_holds_q <= 1'b1;
+        qr_held_q  <= qr_bank;
+      end else if (qr_bank_done_i) begin
+        qr_holds_q <= 1'b0;
+      end
+      eq_count_q <= eq_count_q + 2'(eq_fire) - 2'(eq_bank_release_i);
+      if (eq_fire) eq_newest_q <= eq_pair.bank;
+      if (eq_fire && ((eq_count_q == '0) || ((eq_count_q == 2'd1) && eq_bank_release_i))) begin
+        eq_oldest_q <= eq_pair.bank;
+      end else if (eq_bank_release_i) begin
+        eq_oldest_q <= eq_newest_q;
+      end
+    end
+  end
+
+  // Watch one pair, chosen freely at its push, until the equalizer takes it
+  typedef enum logic [1:0] {
+    WATCH_NONE,
+    WATCH_QUEUED,
+    WATCH_GRANTED,
+    WATCH_DONE
+  } watch_e;
+
+  watch_e                  watch_q;
+  logic   [PairLevelW-1:0] ahead_grant_q;
+  logic   [PairLevelW-1:0] ahead_eq_q;
+  logic                    watch_bank_q;
+  logic                    pick;
+  logic   [PairLevelW-1:0] ungranted;
+  logic   [PairLevelW-1:0] pair_level;
+
+  assign pick = pair_push_i && pick_i && (watch_q == WATCH_NONE);
+  assign ungranted = dut.ungranted_q;
+  assign pair_level = dut.u_pairs.level_q;
+
+  always_ff @(posedge clk_i) begin
+    if (restart) begin
+      watch_q <= WATCH_NONE;
+    end else begin
+      unique case (watch_q)
+        WATCH_NONE: begin
+          if (pick) begin
+            watch_q       <= WATCH_QUEUED;
+            ahead_grant_q <= ungranted - PairLevelW'(grant);
+            ahead_eq_q    <= pair_level - PairLevelW'(eq_fire);
+          end
+        end
+        WATCH_QUEUED, WATCH_GRANTED: begin
+          if (grant && (watch_q == WATCH_QUEUED)) begin
+            if (ahead_grant_q == '0) begin
+              watch_q      <= WATCH_GRANTED;
+              watch_bank_q <= qr_bank;
+            end else begin
+              ahead_grant_q <= ahead_grant_q - 1'b1;
+            end
+          end
+          if (eq_fire) begin
+            if (ahead_eq_q == '0) watch_q <= WATCH_DONE;
+            else ahead_eq_q <= ahead_eq_q - 1'b1;
+          end
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // Environment: pushes only with space, done only from the QR side holding a bank, releases
+  // only from the equalizer holding one, and the marker only on the watched pair
+  always_comb begin
+    if (first_q) assume (!rst_ni);
+    if (pair_push_i) assume (pair_space && !clear_i);
+    assume (pair_i == (pick ? Marker : '0));
+    if (qr_bank_done_i) assume (qr_holds_q && !clear_i);
+    if (eq_bank_release_i) assume ((eq_count_q != '0) && !clear_i);
+  end
+
+  // Copy the pair store
+  pair_cmd_t [PairDepth-1:0] pair_mem;
+  logic      [PairDepth-1:0] pair_live;
+  logic      [     PtrW-1:0] pair_rd_ptr;
+
+  assign pair_rd_ptr = dut.u_pairs.rd_ptr_q;
+
+  for (genvar i = 0; i < PairDepth; i++) begin : g_pair
+    assign pair_mem[i] = dut.u_pairs.mem_q[i];
+    assign pair_live[i] = PairLevelW'(PtrW'(i - 32'(pair_rd_ptr))) < pair_level;
+  end
+
+  function automatic logic legal_step(bank_state_e from, bank_state_e to);
+    return (to == from) || (to == bank_state_e'(2'(from) + 2'd1));
+  endfunction
+
+  // Bank states agree with the holders, and pair store invariants
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      assert (32'(pair_level) <= PairDepth);
+      assert (dut.u_pairs.wr_ptr_q == PtrW'(pair_rd_ptr + pair_level));
+      assert (dut.ungranted_q <= pair_level);
+      assert (eq_count_q <= 2'd2);
+      for (int b = 0; b < NumBanks; b++) begin
+        assert ((bank_state[b] == BANK_QR_WRITING) == (qr_holds_q && (qr_held_q == 1'(b))));
+        assert ((bank_state[b] == BANK_EQ_READING) ==
+                (((eq_count_q != '0) && (eq_oldest_q == 1'(b))) ||
+                 ((eq_count_q == 2'd2) && (eq_newest_q == 1'(b)))));
+      end
+      if (eq_count_q == 2'd2) assert (eq_oldest_q != eq_newest_q);
+      if (qr_holds_q) assert (dut.done_bank_q == qr_held_q);
+      if (eq_count_q != '0) assert (dut.release_bank_q == eq_oldest_q);
+      assert (dut.grant_bank_q == (dut.done_bank_q ^ qr_holds_q));
+      assert (dut.eq_bank_q == (dut.release_bank_q ^ eq_count_q[0]));
+      assert (dut.grant_bank_q == (dut.eq_bank_q ^ 1'(pair_level - dut.ungranted_q)));
+      assert ((32'(pair_level) - 32'(dut.ungranted_q)) ==
+              32'(bank_state[0] == BANK_QR_WRITING) + 32'(bank_state[1] == BANK_QR_WRITING) +
+              32'(bank_state[0] == BANK_FULL) + 32'(bank_state[1] == BANK_FULL));
+    end
+  end
+
+  // Watched pair: it sits in the store behind the counted pairs and is unique there
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      for (int i = 0; i < PairDepth; i++) begin
+        if (pair_live[i]) begin
+          assert ((pair_mem[i] == Marker) ==
+                  (((watch_q == WATCH_QUEUED) || (watch_q == WATCH_GRANTED)) &&
+                   (PtrW'(i - 32'(pair_rd_ptr)) == PtrW'(ahead_eq_q))));
+        end
+      end
+      if ((watch_q == WATCH_QUEUED) || (watch_q == WATCH_GRANTED)) begin
+        assert (ahead_eq_q < pair_level);
+      end
+      if (watch_q == WATCH_QUEUED) begin
+        assert (ahead_grant_q < dut.ungranted_q);
+        assert (32'(pair_level) - 32'(ahead_eq_q) == 32'(dut.ungranted_q) - 32'(ahead_grant_q));
+        assert ((dut.grant_bank_q ^ ahead_grant_q[0]) == (dut.eq_bank_q ^ ahead_eq_q[0]));
+      end
+      if (watch_q == WATCH_GRANTED) begin
+        assert (ahead_eq_q < pair_level - dut.ungranted_q);
+        assert (watch_bank_q == (dut.eq_bank_q ^ ahead_eq_q[0]));
+      end
+    end
+  end
+
+  // Ownership and order
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      if (grant) begin
+        assert (bank_state[qr_bank] == BANK_FREE);
+        assert (!qr_holds_q);
+      end
+      if (eq_fire) assert (bank_state[eq_pair.bank] == BANK_FULL);
+      assert (!((bank_state[0] == BANK_QR_WRITING) && (bank_state[1] == BANK_QR_WRITING)));
+      if (qr_holds_q && (eq_count_q != '0)) begin
+        assert (qr_held_q != eq_oldest_q);
+        if (eq_count_q == 2'd2) assert (qr_held_q != eq_newest_q);
+      end
+      if (eq_fire) begin
+        assert ((eq_pair.pair == Marker) ==
+                (((watch_q == WATCH_QUEUED) || (watch_q == WATCH_GRANTED)) && (ahead_eq_q == '0)));
+      end
+      if (eq_fire && (eq_pair.pair == Marker)) begin
+        assert (watch_q == WATCH_GRANTED);
+        assert (eq_pair.bank == watch_bank_q);
+      end
+      if ((bank_state[0] == BANK_FULL) || (bank_state[1] == BANK_FULL)) assert (eq_pair_valid);
+    end
+  end
+
+  // Legal moves of every bank
+  bank_state_e [NumBanks-1:0] prev_state_q;
+  logic                       prev_restart_q;
+
+  always_ff @(posedge clk_i) begin
+    prev_state_q   <= bank_state;
+    prev_restart_q <= restart;
+  end
+
+  always_comb begin
+    if (rst_ni && !first_q && !prev_restart_q) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        assert (legal_step(prev_state_q[b], bank_state[b]));
+      end
+    end
+  end
+
+  // Reach both banks with the equalizer, and a handoff in the cycle a bank fills
+  always_comb begin
+    if (rst_ni && !first_q) begin
+      cover ((bank_state[0] == BANK_EQ_READING) && (bank_state[1] == BANK_EQ_READING));
+      cover ((bank_state[0] == BANK_FULL) && (bank_state[1] == BANK_QR_WRITING) && eq_fire);
+      cover (eq_fire && (eq_pair.pair == Marker));
+    end
+  end
+
+endmodule
