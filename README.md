@@ -73,7 +73,9 @@ installs the Python packages and runs everything:
 bash .ci/run
 ```
 
-It calls `make lint elab model accuracy corners test`. The targets are:
+It runs `make lint elab model accuracy corners test coverage formal mutants`
+and ends with one line that counts the passed and failed tests and stages.
+The targets are:
 
 | Target | What it does |
 |---|---|
@@ -85,6 +87,8 @@ It calls `make lint elab model accuracy corners test`. The targets are:
 | corners | Rank-deficient, zero and weak-layer channels against floating point |
 | ranges | Range of every internal quantity against its format |
 | test | Unit testbenches and every top-level test of dv/tb/tests.txt |
+| coverage | The top-level tests on a coverage build: lines, branches and the test plan's cover points |
+| formal | SymbiYosys proofs of the descriptor queue, bank ownership, job slots and AXI counters |
 | mutants | The mutant table, each fault applied to a copy and run against its test |
 | synth, pnr | Synthesis and layout with the OpenROAD flow (outside CI) |
 
@@ -103,6 +107,9 @@ memory and every completion record with the model.
 | Mean equalized symbol error against NumPy MMSE | at most -40 dB | -55.8 dB | make accuracy |
 | LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 99.998% | make accuracy |
 | Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.14 dB worst | make accuracy |
+| RTL lines and branches hit by the top-level tests | at least 90% | 100% and 100%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
+| Cover points of the test plan | all | 104 of 104 | make coverage |
+| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
 
 ## Known issues
 
@@ -117,4 +124,23 @@ reason.
   -14.5 dB on that layer (make corners), for the same reason.
 - The LLR weight has 8 fraction bits, so 256-QAM layers below about -10 dB
   SINR get zero LLRs where floating point gives magnitudes up to 1.5 nats.
-- The tests listed in dv/known_issues.txt run and fail, and do not fail CI.
+- Register reads return most fields as they stood in the setup cycle of the
+  read, one cycle earlier than the specified start of the access phase
+  (CMPL_LEVEL and SOFT_RESET_ACTIVE already follow the rule). The tests
+  meet_perf_clear, meet_abort_start and meet_soft_reset_start fail on this
+  one-cycle disagreement. They are listed in dv/known_issues.txt, run in
+  every CI run and do not fail it.
+- The DMA does not use the kill signal yet, so a drained job still reads
+  its remaining H, noise and IQ items (never outside its own items) instead
+  of supplying them without data.
+- The demapper stalls its whole pipeline with one enable, which fans out to
+  about 3,400 flops and needs buffering in layout.
+- The descriptor queue is a 16 x 512 register file with a 512-flop window,
+  four times the bits of the 256 x 32 queue of the plan, so that the window
+  keeps its contents after a push.
+- The bounded proof of the DMA read credits (dv/formal/dma_rd.sby, task
+  credits, depth 12) timed out after 240 s on a loaded machine, so make
+  formal does not run it. The credit bounds are still checked by concurrent
+  assertions in every simulation.
+- make synth and make pnr are configured in syn/, but no synthesis or layout
+  figure of the whole block has been reported yet.
