@@ -109,6 +109,7 @@ memory and every completion record with the model.
 | Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.14 dB worst | make accuracy |
 | RTL lines and branches hit by the top-level tests | at least 90% | 100% and 100%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
 | Cover points of the test plan | all | 104 of 104 | make coverage |
+| SymbiYosys proofs and covers | all pass | 13 of 13 run pass; the DMA credit proof is not run (known issues) | make formal |
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
 
 ## Known issues
