@@ -13,6 +13,7 @@ PROOF_TIMEOUT := 240
 PROOFS := \
 	dma_rd:outstanding \
 	dma_rd:idle \
+	dma_rd:credits \
 	dma_rd:cover \
 	dma_wr:outstanding \
 	dma_wr:idle \

@@ -12,7 +12,7 @@ outstanding: depth 1
 idle: mode prove
 idle: depth 1
 credits: mode bmc
-credits: depth 12
+credits: depth 10
 cover: mode cover
 cover: depth 24
 

@@ -4,16 +4,16 @@ module oyx_dma_wr_fv
   import oyx_pkg::*;
   import oyx_dma_pkg::*;
 (
-    input logic                 clk_i,
-    input logic                 rst_ni,
-    input logic                 clear_i,
-    input logic                 wr_valid_i,
-    input wr_beat_t             wr_i,
-    input logic                 m_axi_awready_i,
-    input logic                 m_axi_wready_i,
-    input logic    [AxiIdW-1:0] m_axi_bid_i,
-    input logic    [       1:0] m_axi_bresp_i,
-    input logic                 m_axi_bvalid_i
+    input logic                  clk_i,
+    input logic                  rst_ni,
+    input logic                  clear_i,
+    input logic                  wr_valid_i,
+    input wr_beat_t              wr_i,
+    input logic                  m_axi_awready_i,
+    input logic                  m_axi_wready_i,
+    input logic     [AxiIdW-1:0] m_axi_bid_i,
+    input logic     [       1:0] m_axi_bresp_i,
+    input logic                  m_axi_bvalid_i
 );
 
   localparam int unsigned CountW = 5;
@@ -26,20 +26,20 @@ module oyx_dma_wr_fv
   localparam int unsigned QueueResp = 1;
   localparam int unsigned QueueData = 2;
 
-  logic                      wr_ready;
-  logic       [NumSlots-1:0] slot_busy;
-  logic                      wr_err_valid;
-  slot_t                     wr_err_slot;
-  addr_t                     wr_err_addr;
-  logic       [  AxiIdW-1:0] m_axi_awid;
-  addr_t                     m_axi_awaddr;
-  logic       [ AxiLenW-1:0] m_axi_awlen;
-  logic                      m_axi_awvalid;
-  beat_t                     m_axi_wdata;
-  strb_t                     m_axi_wstrb;
-  logic                      m_axi_wlast;
-  logic                      m_axi_wvalid;
-  logic                      m_axi_bready;
+  logic                 wr_ready;
+  logic  [NumSlots-1:0] slot_busy;
+  logic                 wr_err_valid;
+  slot_t                wr_err_slot;
+  addr_t                wr_err_addr;
+  logic  [  AxiIdW-1:0] m_axi_awid;
+  addr_t                m_axi_awaddr;
+  logic  [ AxiLenW-1:0] m_axi_awlen;
+  logic                 m_axi_awvalid;
+  beat_t                m_axi_wdata;
+  strb_t                m_axi_wstrb;
+  logic                 m_axi_wlast;
+  logic                 m_axi_wvalid;
+  logic                 m_axi_bready;
 
   oyx_dma_wr dut (
       .clk_i          (clk_i),
@@ -73,12 +73,12 @@ module oyx_dma_wr_fv
   always_ff @(posedge clk_i) first_q <= 1'b0;
 
   // Observe handshakes
-  logic                  in_fire;
-  beat_addr_t            in_addr;
-  logic                  aw_fire;
-  logic                  w_fire;
-  logic                  b_fire;
-  logic                  idle;
+  logic                    in_fire;
+  beat_addr_t              in_addr;
+  logic                    aw_fire;
+  logic                    w_fire;
+  logic                    b_fire;
+  logic                    idle;
   logic       [WrOutW-1:0] out_count;
 
   assign in_fire = wr_valid_i && wr_ready;
@@ -90,12 +90,12 @@ module oyx_dma_wr_fv
   assign out_count = dut.out_q;
 
   // Follow blocks, bursts accepted on AW and not answered, and bursts whose data has all been sent
-  logic                in_block_q;
-  beat_addr_t          next_addr_q;
-  slot_t               block_slot_q;
-  logic   [BlockW-1:0] block_beats_q;
-  logic   [CountW-1:0] bus_q;
-  logic   [CountW-1:0] sent_q;
+  logic                    in_block_q;
+  beat_addr_t              next_addr_q;
+  slot_t                   block_slot_q;
+  logic       [BlockW-1:0] block_beats_q;
+  logic       [CountW-1:0] bus_q;
+  logic       [CountW-1:0] sent_q;
 
   always_ff @(posedge clk_i) begin
     if (!rst_ni || clear_i) begin
@@ -134,13 +134,13 @@ module oyx_dma_wr_fv
   end
 
   // Copy the burst, response and data queues
-  logic [NumQueues-1:0][       PtrW-1:0] rd_ptr;
-  logic [NumQueues-1:0][       PtrW-1:0] wr_ptr;
-  logic [NumQueues-1:0][QueueLevelW-1:0] level;
-  logic [NumQueues-1:0][ QueueDepth-1:0] live;
-  wr_burst_t [QueueDepth-1:0] ready_mem;
-  wr_resp_t  [QueueDepth-1:0] resp_mem;
-  logic      [QueueDepth-1:0][AxiLenW-1:0] data_mem;
+  logic      [ NumQueues-1:0][       PtrW-1:0] rd_ptr;
+  logic      [ NumQueues-1:0][       PtrW-1:0] wr_ptr;
+  logic      [ NumQueues-1:0][QueueLevelW-1:0] level;
+  logic      [ NumQueues-1:0][ QueueDepth-1:0] live;
+  wr_burst_t [QueueDepth-1:0]                  ready_mem;
+  wr_resp_t  [QueueDepth-1:0]                  resp_mem;
+  logic      [QueueDepth-1:0][    AxiLenW-1:0] data_mem;
 
   assign rd_ptr[QueueReady] = dut.u_ready.rd_ptr_q;
   assign wr_ptr[QueueReady] = dut.u_ready.wr_ptr_q;
@@ -178,8 +178,9 @@ module oyx_dma_wr_fv
       assert (32'(block_beats_q) < WrBufBeats);
       assert (32'(dut.open_cnt_q) <= 32'(block_beats_q));
       assert ((dut.open_cnt_q != '0) == (in_block_q && (next_addr_q[PageBeatW-1:0] != '0)));
-      if (level[QueueData] == '0) assert (dut.w_cnt_q == '0);
-      else assert (dut.w_cnt_q <= data_mem[rd_ptr[QueueData]]);
+      if (level[QueueData] == '0)
+        assert (dut.w_cnt_q == '0);
+        else assert (dut.w_cnt_q <= data_mem[rd_ptr[QueueData]]);
     end
   end
 
@@ -231,7 +232,7 @@ module oyx_dma_wr_fv
       resp_count[t]  = '0;
       for (int i = 0; i < QueueDepth; i++) begin
         ready_count[t] += SlotCountW'(live[QueueReady][i] && (ready_mem[i].slot == slot_t'(t)));
-        resp_count[t]  += SlotCountW'(live[QueueResp][i] && (resp_mem[i].slot == slot_t'(t)));
+        resp_count[t] += SlotCountW'(live[QueueResp][i] && (resp_mem[i].slot == slot_t'(t)));
       end
     end
   end

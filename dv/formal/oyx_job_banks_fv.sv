@@ -22,14 +22,14 @@ module oyx_job_banks_fv
   // The pair store does not look at its data, so only the watched pair carries a nonzero value
   localparam pair_cmd_t Marker = pair_cmd_t'(1);
 
-  logic                                    pair_space;
-  logic                                    qr_bank_valid;
-  logic                                    qr_bank;
-  logic                                    eq_pair_valid;
-  eq_pair_t                                eq_pair;
-  bank_state_e [NumBanks-1:0]              bank_state;
-  logic                                    qr_grant;
-  logic                                    idle;
+  logic                       pair_space;
+  logic                       qr_bank_valid;
+  logic                       qr_bank;
+  logic                       eq_pair_valid;
+  eq_pair_t                   eq_pair;
+  bank_state_e [NumBanks-1:0] bank_state;
+  logic                       qr_grant;
+  logic                       idle;
 
   oyx_job_banks dut (
       .clk_i            (clk_i),
@@ -60,7 +60,7 @@ module oyx_job_banks_fv
   logic eq_fire;
   logic restart;
 
-  assign grant = qr_bank_valid && qr_bank_ready_i;
+  assign grant   = qr_bank_valid && qr_bank_ready_i;
   assign eq_fire = eq_pair_valid && eq_pair_ready_i;
   assign restart = !rst_ni || clear_i;
 
@@ -162,7 +162,7 @@ module oyx_job_banks_fv
   assign pair_rd_ptr = dut.u_pairs.rd_ptr_q;
 
   for (genvar i = 0; i < PairDepth; i++) begin : g_pair
-    assign pair_mem[i] = dut.u_pairs.mem_q[i];
+    assign pair_mem[i]  = dut.u_pairs.mem_q[i];
     assign pair_live[i] = PairLevelW'(PtrW'(i - 32'(pair_rd_ptr))) < pair_level;
   end
 

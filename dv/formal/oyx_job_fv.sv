@@ -43,24 +43,24 @@ module oyx_job_fv
   localparam logic [1:0] IqIdle = 2'd0;
   localparam logic [1:0] IqCmd = 2'd2;
 
-  logic                                     desc_ready;
-  logic                                     cmpl_valid;
-  cmpl_t                                    cmpl;
-  logic                                     idle;
-  logic        [            JobsW-1:0]      jobs_active;
-  job_ctx_t    [         NumSlots-1:0]      ctx;
-  logic        [         NumSlots-1:0]      kill;
-  logic                                     hn_cmd_valid;
-  rd_cmd_t                                  hn_cmd;
-  logic                                     iq_cmd_valid;
-  rd_cmd_t                                  iq_cmd;
-  logic                                     pair_valid;
-  pair_cmd_t                                pair;
-  logic                                     qr_bank_valid;
-  logic                                     qr_bank;
-  logic                                     eq_pair_valid;
-  eq_pair_t                                 eq_pair;
-  bank_state_e [         NumBanks-1:0]      bank_state;
+  logic                       desc_ready;
+  logic                       cmpl_valid;
+  cmpl_t                      cmpl;
+  logic                       idle;
+  logic        [   JobsW-1:0] jobs_active;
+  job_ctx_t    [NumSlots-1:0] ctx;
+  logic        [NumSlots-1:0] kill;
+  logic                       hn_cmd_valid;
+  rd_cmd_t                    hn_cmd;
+  logic                       iq_cmd_valid;
+  rd_cmd_t                    iq_cmd;
+  logic                       pair_valid;
+  pair_cmd_t                  pair;
+  logic                       qr_bank_valid;
+  logic                       qr_bank;
+  logic                       eq_pair_valid;
+  eq_pair_t                   eq_pair;
+  bank_state_e [NumBanks-1:0] bank_state;
 
   oyx_job dut (
       .clk_i            (clk_i),
@@ -164,11 +164,11 @@ module oyx_job_fv
   end
 
   // Copy the start lists and the completion order
-  logic  [NumLists-1:0][      PtrW-1:0]               rd_ptr;
-  logic  [NumLists-1:0][      PtrW-1:0]               wr_ptr;
-  logic  [NumLists-1:0][SlotLevelW-1:0]               level;
-  slot_t [NumLists-1:0][  NumSlots-1:0]               list_slot;
-  logic  [NumLists-1:0][  NumSlots-1:0]               live;
+  logic  [NumLists-1:0][      PtrW-1:0] rd_ptr;
+  logic  [NumLists-1:0][      PtrW-1:0] wr_ptr;
+  logic  [NumLists-1:0][SlotLevelW-1:0] level;
+  slot_t [NumLists-1:0][  NumSlots-1:0] list_slot;
+  logic  [NumLists-1:0][  NumSlots-1:0] live;
 
   assign rd_ptr[ListOrder] = dut.u_order.rd_ptr_q;
   assign wr_ptr[ListOrder] = dut.u_order.wr_ptr_q;
@@ -197,8 +197,8 @@ module oyx_job_fv
   always_comb begin
     for (int s = 0; s < NumSlots; s++) begin
       in_order[s] = '0;
-      with_hn[s] = 3'(dut.u_hn.state_q != HnIdle) & 3'(dut.u_hn.slot_q == slot_t'(s));
-      with_iq[s] = 3'(dut.u_iq.state_q != IqIdle) & 3'(dut.u_iq.slot_q == slot_t'(s));
+      with_hn[s]  = 3'(dut.u_hn.state_q != HnIdle) & 3'(dut.u_hn.slot_q == slot_t'(s));
+      with_iq[s]  = 3'(dut.u_iq.state_q != IqIdle) & 3'(dut.u_iq.slot_q == slot_t'(s));
       for (int i = 0; i < NumSlots; i++) begin
         in_order[s] += 3'(live[ListOrder][i] && (list_slot[ListOrder][i] == slot_t'(s)));
         with_hn[s] += 3'(live[ListHn][i] && (list_slot[ListHn][i] == slot_t'(s)));

@@ -3,20 +3,20 @@
 module oyx_regs_fv
   import oyx_pkg::*;
 (
-    input logic                clk_i,
-    input logic                rst_ni,
-    input logic                psel_i,
-    input logic                penable_i,
-    input logic                pwrite_i,
-    input logic [ApbAddrW-1:0] paddr_i,
-    input logic [ApbDataW-1:0] pwdata_i,
-    input logic                desc_ready_i,
-    input logic                cmpl_valid_i,
-    input cmpl_t               cmpl_i,
-    input logic                job_idle_i,
-    input logic [   JobsW-1:0] jobs_active_i,
-    input logic                qr_busy_i,
-    input logic                eq_busy_i
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic                 psel_i,
+    input logic                 penable_i,
+    input logic                 pwrite_i,
+    input logic  [ApbAddrW-1:0] paddr_i,
+    input logic  [ApbDataW-1:0] pwdata_i,
+    input logic                 desc_ready_i,
+    input logic                 cmpl_valid_i,
+    input cmpl_t                cmpl_i,
+    input logic                 job_idle_i,
+    input logic  [   JobsW-1:0] jobs_active_i,
+    input logic                 qr_busy_i,
+    input logic                 eq_busy_i
 );
 
   localparam int unsigned CountW = 6;
@@ -143,8 +143,8 @@ module oyx_regs_fv
 
   assign cmpl_rd_ptr = dut.u_cmpl.rd_ptr_q;
   assign cmpl_wr_ptr = dut.u_cmpl.wr_ptr_q;
-  assign cmpl_level = dut.u_cmpl.level_q;
-  assign desc_level = dut.u_desc.level_q;
+  assign cmpl_level  = dut.u_cmpl.level_q;
+  assign desc_level  = dut.u_desc.level_q;
 
   // Queue pointers and the decision taken in the setup phase
   always_comb begin

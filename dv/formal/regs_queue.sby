@@ -12,7 +12,7 @@ cover: depth 48
 
 [engines]
 prove: smtbmc bitwuzla
-cover: smtbmc yices
+cover: smtbmc bitwuzla
 
 [script]
 read_slang -DSYNTHESIS oyx_pkg.sv oyx_fifo.sv oyx_ram_1r1w_free.sv oyx_regs_desc.sv oyx_regs.sv oyx_regs_fv.sv --top oyx_regs_fv

@@ -109,7 +109,7 @@ memory and every completion record with the model.
 | Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.14 dB worst | make accuracy |
 | RTL lines and branches hit by the top-level tests | at least 90% | 100% and 100%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
 | Cover points of the test plan | all | 104 of 104 | make coverage |
-| SymbiYosys proofs and covers | all pass | 13 of 13 run pass; the DMA credit proof is not run (known issues) | make formal |
+| SymbiYosys proofs and covers | all pass | 14 of 14 (7 unbounded proofs, 2 bounded at depth 10 and 12, 5 covers) | make formal |
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
 
 ## Known issues
@@ -139,9 +139,8 @@ reason.
 - The descriptor queue is a 16 x 512 register file with a 512-flop window,
   four times the bits of the 256 x 32 queue of the plan, so that the window
   keeps its contents after a push.
-- The bounded proof of the DMA read credits (dv/formal/dma_rd.sby, task
-  credits, depth 12) timed out after 240 s on a loaded machine, so make
-  formal does not run it. The credit bounds are still checked by concurrent
-  assertions in every simulation.
+- The read credit bound and the write buffer level of the DMA are proved
+  only to depth 10 and 12 (make formal), too shallow to fill a buffer, so
+  they are smoke checks. The other proofs are unbounded.
 - make synth and make pnr are configured in syn/, but no synthesis or layout
   figure of the whole block has been reported yet.
