@@ -43,3 +43,8 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.60
 export MACRO_PLACE_HALO = 2 2
+
+# Timing repair
+# Repair hold to 20 ps, because detailed routing moves the slack of the
+# shortest paths by a few picoseconds after the last repair
+export HOLD_SLACK_MARGIN = 20
