@@ -8,6 +8,37 @@ work=$root/build/syn
 max_cells=${PNR_MAX_CELLS:-40000}
 units=${PNR_UNITS:-"oyx_regs oyx_job oyx_dma oyx_aug oyx_rsqrt oyx_qrd oyx_filt oyx_fbuf oyx_eq oyx_demap oyx_pack"}
 
+# Print the table of routed units from their reports, and fail on a unit
+# without one
+table() {
+  local unit log line missing=0
+  printf '%-10s %7s %6s %8s %6s %8s %5s %9s %9s %9s %9s %s\n' unit cells macros \
+    area_um2 util unrouted drc setup_wc hold_wc setup_bc hold_bc result
+  for unit in $units; do
+    log=$work/logs/asap7/$unit/base/pnr_report.log
+    line=$(grep -h '^pnr: summary ' "$log" 2>/dev/null | tail -1 || true)
+    if [ -z "$line" ]; then
+      printf '%-10s %s\n' "$unit" "no report"
+      missing=1
+      continue
+    fi
+    set -- $line
+    shift 2
+    printf '%-10s %7s %6s %8s %5s%% %8s %5s %9s %9s %9s %9s %s\n' "$@"
+    [ "${12}" = PASS ] || missing=1
+  done
+  return $missing
+}
+
+if [ "${1:-}" = table ]; then
+  if table; then
+    echo "pnr: PASS, every unit routed and timed"
+    exit 0
+  fi
+  echo "pnr: FAIL, a unit is missing or failed"
+  exit 1
+fi
+
 if [ -z "${FLOW_HOME:-}" ] || [ ! -f "$FLOW_HOME/Makefile" ]; then
   echo "pnr: FAIL, FLOW_HOME does not point to the OpenROAD flow scripts"
   exit 1
@@ -23,6 +54,7 @@ failed=""
 for unit in $units; do
   log=$work/pnr_$unit.log
   : >"$log"
+  rm -f "$work/logs/asap7/$unit/base/pnr_report.log"
   echo "pnr: $unit, log in build/syn/pnr_$unit.log"
 
   # Synthesize and check the size
@@ -33,7 +65,12 @@ for unit in $units; do
     continue
   fi
   cells=$(awk '$NF == "cells" { print $1; exit }' \
-    "$work/reports/asap7/$unit/base/synth_stat.txt")
+    "$work/reports/asap7/$unit/base/synth_stat.txt" 2>/dev/null || true)
+  if [ -z "$cells" ]; then
+    echo "pnr: $unit has no cell count in synth_stat.txt"
+    failed="$failed $unit"
+    continue
+  fi
   echo "pnr: $unit has $cells cells, $(tail -1 "$log")"
   if [ "$cells" -gt "$max_cells" ]; then
     echo "pnr: $unit is over $max_cells cells and is not laid out"
@@ -59,6 +96,7 @@ for unit in $units; do
   fi
 done
 
+table || true
 if [ -n "$failed" ]; then
   echo "pnr: FAIL:$failed"
   exit 1

@@ -1,0 +1,82 @@
+# Gate-level checks of the synthesized block
+
+SHELL := /bin/bash
+.SHELLFLAGS := -euo pipefail -c
+
+ROOT := $(abspath ../..)
+BUILD ?= $(ROOT)/build/gl
+JOBS ?= 2
+NETLIST ?= $(ROOT)/build/syn/results/asap7/oyx_top/base/1_2_yosys.v
+TEST ?= job_2x2_qpsk_start
+VERILATOR ?= verilator
+IVERILOG ?= iverilog
+VVP ?= vvp
+
+STDCELL := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GL_DIR := $(ROOT)/dv/gl
+TB_DIR := $(ROOT)/dv/tb
+MODEL_DIR := $(ROOT)/dv/model
+MACROS := $(wildcard $(ROOT)/rtl/macros/*.sv)
+
+# Harness of dv/tb on the netlist instead of the RTL
+TB_SRCS := $(filter-out %/model_dut.cpp,$(wildcard $(TB_DIR)/*.cpp)) $(MODEL_DIR)/oyx_model.cpp
+TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/oyx_model.h $(ROOT)/sw/oyx_regs.h
+GL_BIN := $(BUILD)/verilator/oyx_tb
+TEST_ARGS = $(shell awk '$$1 == "$(TEST)" { $$1 = ""; print; exit }' $(TB_DIR)/tests.txt)
+
+# Combinational cells come from the PDK. Defining the guards of its
+# user-defined primitives skips them, and dv/gl/asap7_seq.v supplies the flops.
+COMB_CELLS := $(foreach f,AO OA SIMPLE INVBUF,$(STDCELL)/asap7sc7p5t_$(f)_RVT_TT_201020.v)
+UDP_GUARDS := altos_latch_ altos_latch_r_ altos_latch_s_ altos_latch_sr_0 altos_latch_sr_1 \
+  altos_dff_ altos_dff_err_ altos_dff_r_ altos_dff_r_err_ altos_dff_s_ altos_dff_s_err_ \
+  altos_dff_sr_0 altos_dff_sr_1 altos_dff_sr_err_
+
+VFLAGS := --cc --exe --build -j $(JOBS) --top-module oyx_top \
+  $(addprefix +define+_udp_def_,$(UDP_GUARDS)) \
+  --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
+  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --Mdir $(BUILD)/verilator -o oyx_tb \
+  -CFLAGS "-std=c++17 -O1 -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw" \
+  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+
+# Icarus reads the PDK models whole, primitives included
+ICARUS_CELLS := $(wildcard $(STDCELL)/*RVT*.v) $(STDCELL)/empty.v
+RESET_VVP := $(BUILD)/icarus/oyx_gl_reset.vvp
+
+.PHONY: all test reset netlist clean
+
+all: test reset
+
+netlist:
+	@test -n "$(FLOW_HOME)" -a -d "$(STDCELL)" || \
+	  { echo "gl: FAIL, FLOW_HOME does not point to the OpenROAD flow scripts" >&2; exit 1; }
+	@test -f $(NETLIST) || \
+	  { echo "gl: FAIL, no netlist at $(NETLIST), run make synth first" >&2; exit 1; }
+
+# Top-level test on the netlist in Verilator
+$(GL_BIN): $(NETLIST) $(GL_DIR)/asap7_seq.v $(MACROS) $(TB_SRCS) $(TB_HDRS) | netlist
+	@echo "gl: verilating the netlist with the harness, log in $(BUILD)/verilator.log"
+	@mkdir -p $(BUILD)/verilator
+	$(VERILATOR) $(VFLAGS) $(NETLIST) $(COMB_CELLS) $(GL_DIR)/asap7_seq.v $(MACROS) \
+	  $(TB_SRCS) >$(BUILD)/verilator.log 2>&1 || { tail -20 $(BUILD)/verilator.log; exit 1; }
+
+test: netlist $(GL_BIN)
+	@test -n "$(TEST_ARGS)" || { echo "gl: FAIL, $(TEST) is not in dv/tb/tests.txt" >&2; exit 1; }
+	@echo "gl: $(TEST) on the netlist"
+	$(GL_BIN) +test=$(TEST) $(TEST_ARGS) +verilator+rand+reset+2 | tee $(BUILD)/$(TEST).log
+	@grep -q "^PASS $(TEST) " $(BUILD)/$(TEST).log
+	@echo "gl: PASS, $(TEST) on the netlist"
+
+# Reset from unknown state in Icarus
+$(RESET_VVP): $(NETLIST) $(GL_DIR)/oyx_gl_reset_tb.sv $(MACROS) | netlist
+	@echo "gl: compiling the netlist in Icarus, log in $(BUILD)/icarus.log"
+	@mkdir -p $(BUILD)/icarus
+	$(IVERILOG) -g2012 -o $@ -s oyx_gl_reset_tb $(GL_DIR)/oyx_gl_reset_tb.sv $(NETLIST) \
+	  $(MACROS) $(ICARUS_CELLS) >$(BUILD)/icarus.log 2>&1 || { tail -20 $(BUILD)/icarus.log; exit 1; }
+
+reset: netlist $(RESET_VVP)
+	@echo "gl: reset from unknown state"
+	$(VVP) -n $(RESET_VVP) | tee $(BUILD)/reset.log
+	@grep -q "^gl_reset: PASS" $(BUILD)/reset.log
+
+clean:
+	rm -rf $(BUILD)
