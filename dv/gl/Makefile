@@ -42,24 +42,26 @@ VFLAGS := --cc --exe --build -j $(JOBS) --top-module oyx_top \
 ICARUS_CELLS := $(wildcard $(STDCELL)/*RVT*.v) $(STDCELL)/empty.v
 RESET_VVP := $(BUILD)/icarus/oyx_gl_reset.vvp
 
-.PHONY: all test reset netlist clean
+.PHONY: all test reset flow clean
 
 all: test reset
 
-netlist:
+flow:
 	@test -n "$(FLOW_HOME)" -a -d "$(STDCELL)" || \
 	  { echo "gl: FAIL, FLOW_HOME does not point to the OpenROAD flow scripts" >&2; exit 1; }
-	@test -f $(NETLIST) || \
-	  { echo "gl: FAIL, no netlist at $(NETLIST), run make synth first" >&2; exit 1; }
+
+$(NETLIST):
+	@echo "gl: FAIL, no netlist at $@, run make synth first" >&2
+	@exit 1
 
 # Top-level test on the netlist in Verilator
-$(GL_BIN): $(NETLIST) $(GL_DIR)/asap7_seq.v $(MACROS) $(TB_SRCS) $(TB_HDRS) | netlist
+$(GL_BIN): $(NETLIST) $(GL_DIR)/asap7_seq.v $(MACROS) $(TB_SRCS) $(TB_HDRS) | flow
 	@echo "gl: verilating the netlist with the harness, log in $(BUILD)/verilator.log"
 	@mkdir -p $(BUILD)/verilator
 	$(VERILATOR) $(VFLAGS) $(NETLIST) $(COMB_CELLS) $(GL_DIR)/asap7_seq.v $(MACROS) \
 	  $(TB_SRCS) >$(BUILD)/verilator.log 2>&1 || { tail -20 $(BUILD)/verilator.log; exit 1; }
 
-test: netlist $(GL_BIN)
+test: $(GL_BIN)
 	@test -n "$(TEST_ARGS)" || { echo "gl: FAIL, $(TEST) is not in dv/tb/tests.txt" >&2; exit 1; }
 	@echo "gl: $(TEST) on the netlist"
 	$(GL_BIN) +test=$(TEST) $(TEST_ARGS) +verilator+rand+reset+2 | tee $(BUILD)/$(TEST).log
@@ -67,13 +69,13 @@ test: netlist $(GL_BIN)
 	@echo "gl: PASS, $(TEST) on the netlist"
 
 # Reset from unknown state in Icarus
-$(RESET_VVP): $(NETLIST) $(GL_DIR)/oyx_gl_reset_tb.sv $(MACROS) | netlist
+$(RESET_VVP): $(NETLIST) $(GL_DIR)/oyx_gl_reset_tb.sv $(MACROS) | flow
 	@echo "gl: compiling the netlist in Icarus, log in $(BUILD)/icarus.log"
 	@mkdir -p $(BUILD)/icarus
 	$(IVERILOG) -g2012 -o $@ -s oyx_gl_reset_tb $(GL_DIR)/oyx_gl_reset_tb.sv $(NETLIST) \
 	  $(MACROS) $(ICARUS_CELLS) >$(BUILD)/icarus.log 2>&1 || { tail -20 $(BUILD)/icarus.log; exit 1; }
 
-reset: netlist $(RESET_VVP)
+reset: $(RESET_VVP)
 	@echo "gl: reset from unknown state"
 	$(VVP) -n $(RESET_VVP) | tee $(BUILD)/reset.log
 	@grep -q "^gl_reset: PASS" $(BUILD)/reset.log
