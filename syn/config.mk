@@ -19,6 +19,13 @@ export VERILOG_FILES = $(addprefix $(OYX_ROOT)/,$(OYX_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(OYX_ROOT)/rtl
 export SDC_FILE = $(OYX_ROOT)/syn/constraint.sdc
 
+# Reduced sizes for layout
+# The full QR engine is about 180,000 cells, too large to route here, so it is
+# laid out with two lanes, which limits N to 2
+ifeq ($(OYX_UNIT),oyx_qrd)
+export VERILOG_TOP_PARAMS = Lanes 2
+endif
+
 # Synthesis
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
