@@ -20,8 +20,8 @@ export VERILOG_INCLUDE_DIRS = $(OYX_ROOT)/rtl
 export SDC_FILE = $(OYX_ROOT)/syn/constraint.sdc
 
 # Reduced sizes for layout
-# The full QR engine is about 180,000 cells, too large to route here, so it is
-# laid out with two lanes, which limits N to 2
+# The full QR engine is too large to route in the memory of one machine, so it
+# is laid out with two lanes, which limits N to 2
 ifeq ($(OYX_UNIT),oyx_qrd)
 export VERILOG_TOP_PARAMS = Lanes 2
 endif
