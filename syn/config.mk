@@ -20,10 +20,14 @@ export VERILOG_INCLUDE_DIRS = $(OYX_ROOT)/rtl
 export SDC_FILE = $(OYX_ROOT)/syn/constraint.sdc
 
 # Reduced sizes for layout
-# The full QR engine is too large to route in the memory of one machine, so it
-# is laid out with two lanes, which limits N to 2
+# The full QR engine and equalizer are too large to route in the memory of one
+# machine, so they are laid out with two lanes (N up to 2) and one layer per
+# cycle
 ifeq ($(OYX_UNIT),oyx_qrd)
 export VERILOG_TOP_PARAMS = Lanes 2
+endif
+ifeq ($(OYX_UNIT),oyx_eq)
+export VERILOG_TOP_PARAMS = LayersPerCycle 1
 endif
 
 # Synthesis
