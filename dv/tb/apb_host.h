@@ -3,6 +3,7 @@
 #pragma once
 
 #include <cstdint>
+#include <functional>
 
 #include "log.h"
 #include "pins.h"
@@ -14,26 +15,36 @@ class ApbHost {
  public:
   ApbHost(Rng& rng, Log& log) : rng_(rng), log_(log) {}
 
-  // PSTRB and PPROT are ignored by the block, so they are random by default
+  // PPROT, and PSTRB on reads, are ignored by the block, so they are random by
+  // default. A write carries the strobes it is given, all four by default.
   bool random_side_fields = true;
+
+  // Wait states that an access may see; any other wait state is an error
+  std::function<int(bool write, uint16_t addr)> wait_bound = [](bool, uint16_t) { return 0; };
+
+  // Longest run of wait states seen since the last clear
+  int max_waited = 0;
 
   // Draw the same random numbers in every cycle, busy or not, so that a run
   // repeats exactly when a test moves or adds an APB access
   bool steady_draws = false;
 
-  void start(bool write, uint16_t addr, uint32_t data) {
+  void start(bool write, uint16_t addr, uint32_t data, uint8_t strb = 0xF) {
     write_ = write;
     addr_ = addr;
     data_ = data;
     if (steady_draws) {
-      strb_ = static_cast<uint8_t>((addr ^ data ^ (data >> 9)) & 0xF);
+      strb_ = write ? strb : static_cast<uint8_t>((addr ^ data ^ (data >> 9)) & 0xF);
       prot_ = static_cast<uint8_t>((data >> 4) & 0x7);
     } else {
-      strb_ = random_side_fields ? static_cast<uint8_t>(rng_.below(16)) : 0xF;
-      prot_ = random_side_fields ? static_cast<uint8_t>(rng_.below(8)) : 0;
+      const bool draw = random_side_fields;
+      const uint8_t random_strb = draw ? static_cast<uint8_t>(rng_.below(16)) : 0xF;
+      strb_ = write ? strb : random_strb;
+      prot_ = draw ? static_cast<uint8_t>(rng_.below(8)) : 0;
     }
     state_ = State::kSetup;
     waited_ = 0;
+    bound_ = wait_bound(write, addr);
   }
 
   bool busy() const { return state_ == State::kSetup || state_ == State::kAccess; }
@@ -94,10 +105,15 @@ class ApbHost {
       state_ = State::kDone;
       return;
     }
-    if (!in_reset && waited_ == 0) {
-      log_.error(fmt("APB %s 0x%03x got a wait state", write_ ? "write" : "read", addr_));
+    if (in_reset) {
+      return;
     }
     ++waited_;
+    max_waited = waited_ > max_waited ? waited_ : max_waited;
+    if (waited_ == bound_ + 1) {
+      log_.error(fmt("APB %s 0x%03x got more than %d wait states", write_ ? "write" : "read",
+                     addr_, bound_));
+    }
   }
 
  private:
@@ -131,6 +147,7 @@ class ApbHost {
   uint32_t rdata_ = 0;
   bool slverr_ = false;
   int waited_ = 0;
+  int bound_ = 0;
 };
 
 }  // namespace tb

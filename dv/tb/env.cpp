@@ -31,6 +31,11 @@ Env::Env(const EnvOptions& options)
       options_(options),
       written_([](uint32_t) { return static_cast<uint8_t>(0); }) {
   dut_ = make_dut(options.dut);
+  apb.wait_bound = [](bool write, uint16_t addr) {
+    const uint16_t word = addr & 0xFFC;
+    const bool window = word >= kRegDescBase && word < kRegDescBase + 4 * kDescWords;
+    return write && (window || word == kRegDescPush) ? kPushCopyWaits : 0;
+  };
   strict_levels = options.strict_levels;
   next_tag_ = static_cast<uint16_t>(rng.below(0x10000));
   axi.on_commit = [this](uint32_t addr, uint8_t) {
@@ -145,8 +150,8 @@ uint32_t Env::read(uint16_t addr, bool* slverr) {
   return apb.rdata();
 }
 
-void Env::write(uint16_t addr, uint32_t data, bool* slverr) {
-  apb.start(true, addr, data);
+void Env::write(uint16_t addr, uint32_t data, bool* slverr, uint8_t strb) {
+  apb.start(true, addr, data, strb);
   int guard = 0;
   while (apb.busy()) {
     tick();
@@ -158,7 +163,8 @@ void Env::write(uint16_t addr, uint32_t data, bool* slverr) {
   if (slverr != nullptr) {
     *slverr = apb.slverr();
   } else if (apb.slverr()) {
-    log.error(fmt("unexpected PSLVERR on write 0x%03x data 0x%08x", addr, data));
+    log.error(fmt("unexpected PSLVERR on write 0x%03x data 0x%08x strobes 0x%x", addr, data,
+                  strb));
   }
 }
 

@@ -53,6 +53,9 @@ constexpr uint32_t kIrqOverflow = OYX_IRQ_OVERFLOW;
 constexpr uint32_t kIrqSoftResetDone = OYX_IRQ_SOFT_RESET_DONE;
 
 constexpr int kQueueEntries = OYX_QUEUE_DEPTH;
+
+// Wait states of a window write or push while a push copies the window
+constexpr int kPushCopyWaits = 8;
 constexpr int kMaxJobsActive = OYX_MAX_JOBS_ACTIVE;
 
 inline int status_busy(uint32_t status) { return status & OYX_STATUS_BUSY; }
@@ -130,7 +133,7 @@ class Env {
 
   // Register access; an unexpected PSLVERR is an error unless slverr is given
   uint32_t read(uint16_t addr, bool* slverr = nullptr);
-  void write(uint16_t addr, uint32_t data, bool* slverr = nullptr);
+  void write(uint16_t addr, uint32_t data, bool* slverr = nullptr, uint8_t strb = 0xF);
   void expect_reg(uint16_t addr, uint32_t expected, const std::string& what,
                   uint32_t mask = 0xFFFFFFFF);
 

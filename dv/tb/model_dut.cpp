@@ -113,7 +113,8 @@ class ModelDut : public Dut {
   }
   void reset_all();
   uint32_t reg_read(uint16_t addr) const;
-  bool apb_error(uint16_t addr, bool write) const;
+  bool apb_error(uint16_t addr, bool write, uint8_t strb) const;
+  bool apb_wait(uint16_t addr, bool write) const;
   void apb_write(uint16_t addr, uint32_t data);
   void flush_queue();
   void post(uint8_t status, const oyx::Record& record);
@@ -139,6 +140,8 @@ class ModelDut : public Dut {
   uint32_t perf_qr_ = 0;
   uint32_t perf_eq_ = 0;
   bool perf_clear_ = false;
+  uint32_t prdata_q_ = 0;
+  int copy_left_ = 0;
   uint32_t window_[kDescWords] = {};
   std::deque<std::array<uint32_t, kDescWords>> queue_;
   std::deque<std::array<uint32_t, 8>> records_;
@@ -186,6 +189,8 @@ void ModelDut::reset_all() {
   perf_cycles_ = 0;
   perf_qr_ = 0;
   perf_eq_ = 0;
+  prdata_q_ = 0;
+  copy_left_ = 0;
   queue_.clear();
   flushed_.clear();
   records_.clear();
@@ -243,11 +248,11 @@ uint32_t ModelDut::reg_read(uint16_t addr) const {
   return 0;
 }
 
-bool ModelDut::apb_error(uint16_t addr, bool write) const {
+bool ModelDut::apb_error(uint16_t addr, bool write, uint8_t strb) const {
   const uint16_t word = addr & 0xFFC;
   const bool mapped = (word <= 0x028 && word != 0x01C) || (word >= 0x040 && word <= 0x080) ||
                       (word >= 0x0C0 && word <= 0x0E0);
-  if (!mapped) {
+  if (!mapped || (write && (strb & 0xF) != 0xF)) {
     return true;
   }
   if (write && word == 0x080) {
@@ -257,6 +262,12 @@ bool ModelDut::apb_error(uint16_t addr, bool write) const {
     return records_.empty();
   }
   return false;
+}
+
+// Window writes and pushes wait while a push copies the window
+bool ModelDut::apb_wait(uint16_t addr, bool write) const {
+  const uint16_t word = addr & 0xFFC;
+  return write && copy_left_ > 0 && word >= 0x040 && word <= 0x080;
 }
 
 void ModelDut::flush_queue() {
@@ -298,6 +309,7 @@ void ModelDut::apb_write(uint16_t addr, uint32_t data) {
     std::array<uint32_t, kDescWords> entry;
     std::copy(window_, window_ + kDescWords, entry.begin());
     queue_.push_back(entry);
+    copy_left_ = kDescWords / 2;
   } else if (word == 0x0E0) {
     records_.pop_front();
   }
@@ -474,9 +486,10 @@ void ModelDut::drive(Pins& p) {
   }
   const bool active = !in_reset();
   const bool access = active && p.psel && p.penable;
-  p.pready = active ? 1 : 0;
-  p.prdata = access && !p.pwrite ? reg_read(p.paddr) : 0;
-  p.pslverr = access && apb_error(p.paddr, p.pwrite) ? 1 : 0;
+  const bool wait = access && apb_wait(p.paddr, p.pwrite);
+  p.pready = active && !wait ? 1 : 0;
+  p.prdata = access && !p.pwrite ? prdata_q_ : 0;
+  p.pslverr = access && !wait && apb_error(p.paddr, p.pwrite, p.pstrb) ? 1 : 0;
 
   // Read address
   ar_valid_ = active && phase_ == Phase::kRead && !ar_todo_.empty() && rd_out_ < read_limit_;
@@ -537,10 +550,20 @@ void ModelDut::clock(Pins& p) {
   const bool irq_next = (irq_status_ & irq_enable_) != 0;
   perf_clear_ = false;
 
+  // Read data of the setup cycle
+  if (p.psel && !p.penable) {
+    prdata_q_ = reg_read(p.paddr);
+  }
+
   // Register access
-  if (p.psel && p.penable && !apb_error(p.paddr, p.pwrite) && p.pwrite) {
+  const bool access = p.psel && p.penable && !apb_wait(p.paddr, p.pwrite);
+  const bool full_write = p.pwrite && (p.pstrb & 0xF) == 0xF;
+  if (copy_left_ > 0) {
+    --copy_left_;
+  }
+  if (access && !apb_error(p.paddr, p.pwrite, p.pstrb) && p.pwrite) {
     apb_write(p.paddr, p.pwdata);
-  } else if (p.psel && p.penable && p.pwrite && (p.paddr & 0xFFC) == 0x080) {
+  } else if (access && full_write && (p.paddr & 0xFFC) == 0x080) {
     irq_status_ |= 0x4;
   }
 
@@ -602,11 +625,13 @@ void ModelDut::clock(Pins& p) {
     }
   }
 
+  // Count the cycle that ends here, before the job steps
+  const Phase counted = phase_;
   step_job();
   if (!perf_clear_) {
-    perf_cycles_ += phase_ != Phase::kIdle ? 1 : 0;
-    perf_qr_ += phase_ == Phase::kRead ? 1 : 0;
-    perf_eq_ += phase_ == Phase::kWrite ? 1 : 0;
+    perf_cycles_ += counted != Phase::kIdle ? 1 : 0;
+    perf_qr_ += counted == Phase::kRead ? 1 : 0;
+    perf_eq_ += counted == Phase::kWrite ? 1 : 0;
   } else {
     perf_cycles_ = 0;
     perf_qr_ = 0;

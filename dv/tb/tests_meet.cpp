@@ -361,9 +361,9 @@ TB_TEST(meet_perf_clear, 4000000) {
   env.log.info(fmt("BUSY ends with the posting at cycle %llu; PERF_CYCLES without a clear is %u",
                    static_cast<unsigned long long>(post), probe.counters[0]));
 
-  // STATUS around the posting. A read sees the state at the start of its access phase, so
-  // the record shows in CMPL_LEVEL from the read whose access phase follows the posting.
-  for (const int offset : {-1, 0, 1, 2}) {
+  // STATUS around the posting. A read returns the state of its setup cycle, so the record
+  // shows in CMPL_LEVEL from the read whose access phase is two cycles after the posting.
+  for (const int offset : {-1, 0, 1, 2, 3}) {
     const uint64_t at = post + offset;
     Outcome out;
     replay(env, fmt("STATUS read at %s from the posting", edge_text(at, post).c_str()),
@@ -371,7 +371,7 @@ TB_TEST(meet_perf_clear, 4000000) {
     env.log.info(fmt("STATUS with its access phase at %s from the posting reads 0x%08x",
                      edge_text(at, post).c_str(), out.status));
     const int jobs = status_jobs_active(out.status);
-    const int want_jobs = offset <= 0 ? 1 : 0;
+    const int want_jobs = offset <= 1 ? 1 : 0;
     if (jobs != want_jobs || status_cmpl_level(out.status) != 1 - want_jobs ||
         (out.status & OYX_STATUS_BUSY) != static_cast<uint32_t>(want_jobs)) {
       env.log.error(fmt("STATUS at %s from the posting reads 0x%08x, expected the job in %s",
@@ -782,8 +782,8 @@ void kill_meets_start(Env& env, uint32_t command) {
                      status_jobs_active(out.status), status_cmpl_level(out.status)));
   }
 
-  // A read sees the state at the start of its access phase, so a change that a read in
-  // cycle C is the first to show took effect at the end of cycle C - 1
+  // A read returns the state of its setup cycle, so a change that the read with its access
+  // phase in cycle C is the first to show took effect at the end of cycle C - 2
   auto started = [&](uint64_t at) { return kJobs - status_desc_level(status_at.at(at)); };
   std::vector<uint64_t> starts(kJobs, 0);
   std::vector<bool> located(kJobs, false);
@@ -792,7 +792,7 @@ void kill_meets_start(Env& env, uint32_t command) {
       continue;
     }
     for (int job = started(at - 1); job < started(at); ++job) {
-      starts[job] = at - 1;
+      starts[job] = at - 2;
       located[job] = true;
     }
   }
@@ -808,12 +808,12 @@ void kill_meets_start(Env& env, uint32_t command) {
       return;
     }
   }
-  if (status_cmpl_level(status_at.at(post)) != 0 ||
-      status_cmpl_level(status_at.at(post + 1)) != 1) {
-    env.log.error(fmt("CMPL_LEVEL reads %d and %d at the posting and one cycle later, expected "
-                      "0 and 1",
-                      status_cmpl_level(status_at.at(post)),
-                      status_cmpl_level(status_at.at(post + 1))));
+  if (status_cmpl_level(status_at.at(post + 1)) != 0 ||
+      status_cmpl_level(status_at.at(post + 2)) != 1) {
+    env.log.error(fmt("CMPL_LEVEL reads %d and %d one and two cycles after the posting, "
+                      "expected 0 and 1",
+                      status_cmpl_level(status_at.at(post + 1)),
+                      status_cmpl_level(status_at.at(post + 2))));
   }
   if (status_cmpl_level(status_at.at(post + kAfter)) != 1) {
     env.log.error("a long job posted its record inside the sweep; the test needs longer jobs");
