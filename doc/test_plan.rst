@@ -91,7 +91,9 @@ Use cases
        ``writes_8_outstanding``
    * - 2. Equalized symbols within -40 dB of double-precision MMSE, LLR signs
        on 99.9% of bits
-     - ``make accuracy``; every top-level job is bit-exact against the model
+     - ``make accuracy``, which also fails on any LLR output as zero whose
+       float LLR is 1 unit or more; every top-level job is bit-exact against
+       the model
      - None, the check is on the model
    * - 3. Shape change at run time, M of 1 to 8, N of 1 to M, any PRB range
        and noise, bit-exact
@@ -109,7 +111,8 @@ Use cases
      - ``err_read_h``, ``err_read_noise``, ``err_read_iq``,
        ``err_write_llr``, ``err_write_sinr``, ``abort_mid_job``,
        ``abort_enabled``, ``abort_before_issue``, ``invalid_each_rule``,
-       ``reset_mid_job``
+       ``reset_mid_job``, ``kill_queued_writes_abort``,
+       ``kill_queued_writes_read_error``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
        ``kill_with_writes_outstanding``
@@ -132,7 +135,10 @@ Invariants
        so the triangular part holds by construction.
    * - Every RE writes exactly one LLR group, to its own address, once
      - The memory check at the end of every top-level test counts the writes
-       of every byte and fails on a byte written twice or never
+       of every byte and fails on a byte written twice or never, and on a
+       byte outside every job's LLR and SINR bytes. A killed job may write
+       only its own bytes, which the ``kill_queued_writes_*`` tests exercise
+       with write blocks queued at the kill
    * - The equalizer never reads a filter bank that the QR side is writing
      - The ``WriteOnlyQrBank`` and ``ReadOnlyEqBank`` assertions of
        ``oyx_fbuf`` in every test, and ``dv/formal/job_banks.sby``
@@ -148,13 +154,17 @@ Corner cases
      - Tests
      - Cover points
    * - Rank-deficient H, a zero column or two equal columns, small noise
-     - ``corner_channels``, ``make corners``
+     - ``corner_channels``, ``make corners``, which fails if the worst
+       layer's symbol error of two equal columns at small noise rises above
+       -8.6 dB (known -9.1 dB)
      - ``floored_task``
    * - Noise variance programmed as zero
      - ``corner_zero_noise``, ``corner_channels``
      - ``zero_noise``, ``floored_task``
    * - A column norm below the smallest scaling shift
-     - ``corner_singular_task``, ``corner_channels``
+     - ``corner_singular_task``, ``corner_channels``, ``make corners``, which
+       fails if that layer's symbol error at zero noise rises above -14.0 dB
+       (known -14.5 dB)
      - ``singular_task``
    * - A one-PRB job followed by a layer-count change
      - ``b2b_one_prb_layer_change``, ``corner_one_prb_layers``
@@ -255,6 +265,14 @@ Registers, queues and the bus
      - Cover points
    * - Reset values, ID and VERSION
      - ``reg_reset_values``, ``reg_id_version``
+     -
+   * - Writes with partial strobes refused at the window, CTRL, IRQ_ENABLE,
+       DESC_PUSH, CMPL_POP and read-only registers
+     - ``reg_partial_strobe``
+     -
+   * - Window writes and pushes back to back with a push, wait states within
+       the bound
+     - ``reg_push_back_to_back``
      -
    * - Unmapped addresses and a pop of an empty queue
      - ``reg_unmapped``, ``reg_pop_empty``

@@ -177,6 +177,9 @@ void AxiSlave::accept_write(const AddrSnapshot& request, uint64_t cycle) {
   check_address("AW", request, false);
   WriteBurst burst{request.id, request.addr, request.len, {}, 0, kRespOkay};
   ++stats.write_bursts;
+  if (on_write_request) {
+    on_write_request(request.addr, request.len, cycle);
+  }
   writes_.push_back(burst);
   const int outstanding = static_cast<int>(writes_.size());
   if (outstanding > stats.max_writes_outstanding) {

@@ -83,6 +83,7 @@ class AxiSlave {
   // Called for every accepted read burst, read beat and write response, with
   // the cycle of the handshake, so that a test can place a request on it
   std::function<void(uint8_t id, uint32_t addr, int len, uint64_t cycle)> on_read_request;
+  std::function<void(uint32_t addr, int len, uint64_t cycle)> on_write_request;
   std::function<void(uint8_t id, uint32_t addr, uint8_t resp, uint64_t cycle)> on_read_beat;
   std::function<void(uint32_t addr, int len, uint8_t resp, uint64_t cycle)> on_write_response;
 

@@ -4,6 +4,8 @@
 
 #include <algorithm>
 
+#include "scenario.h"
+
 namespace tb {
 
 std::vector<TestCase>& test_registry() {
@@ -444,6 +446,143 @@ TB_TEST(reg_perf_counters, 600000) {
   env.expect_reg(kRegPerfQrBusy, 0, "PERF_QR_BUSY after PERF_CLEAR");
   env.expect_reg(kRegPerfEqBusy, 0, "PERF_EQ_BUSY after PERF_CLEAR");
   env.expect_reg(kRegCtrl, kCtrlEnable, "CTRL after PERF_CLEAR");
+}
+
+TB_TEST(reg_partial_strobe, 2000000) {
+  const uint8_t strobes[] = {0x0, 0x1, 0x8, 0x3, 0xC, 0x7, 0xE, 0x5};
+  const std::vector<uint16_t> read_only = {kRegId, kRegStatus, kRegEntries, kRegPerfCycles,
+                                          static_cast<uint16_t>(kRegCmplBase + 8)};
+
+  env.log.info("queueing one job while disabled and filling the window with another");
+  env.write(kRegIrqEnable, kIrqOverflow);
+  const int queued = env.add_job(tiny_job(env, false));
+  env.push(queued);
+  JobSpec spec = shape(2, 2, 4, 2, static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
+  place(spec, env.next_window(), env.rng);
+  const int held = env.add_job(spec);
+  write_window(env, held);
+  const uint32_t status = env.read(kRegStatus);
+  const uint32_t entries = env.read(kRegEntries);
+
+  // Refuse every partial write and check that nothing changed
+  for (const uint8_t strb : strobes) {
+    env.log.info(fmt("writing with strobes 0x%x", strb));
+    auto refused = [&env, strb](uint16_t addr, uint32_t data, const char* what) {
+      bool slverr = false;
+      env.write(addr, data, &slverr, strb);
+      if (!slverr) {
+        env.log.error(fmt("%s at 0x%03x with strobes 0x%x got no PSLVERR", what, addr, strb));
+      }
+    };
+    const int word = static_cast<int>(env.rng.below(kDescWords));
+    refused(static_cast<uint16_t>(kRegDescBase + 4 * word), ~env.jobs[held].words[word],
+            "window write");
+    refused(kRegCtrl, kCtrlEnable | kCtrlFlush | kCtrlSoftReset | kCtrlPerfClear, "CTRL write");
+    refused(kRegIrqEnable, 0xF, "IRQ_ENABLE write");
+    refused(env.rng.pick(read_only), env.rng.u32(), "read-only write");
+    refused(kRegDescPush, env.rng.u32(), "push");
+    env.expect_reg(kRegCtrl, 0, fmt("CTRL after strobes 0x%x", strb));
+    env.expect_reg(kRegStatus, status, fmt("STATUS after strobes 0x%x", strb));
+    env.expect_reg(kRegEntries, entries, fmt("ENTRIES after strobes 0x%x", strb));
+    env.expect_reg(kRegIrqEnable, kIrqOverflow, fmt("IRQ_ENABLE after strobes 0x%x", strb), 0xF);
+    env.expect_reg(kRegIrqStatus, 0, fmt("IRQ_STATUS after strobes 0x%x", strb));
+    env.expect_reg(kRegId, kIdValue, fmt("ID after strobes 0x%x", strb));
+    env.expect_reg(kRegPerfCycles, 0, fmt("PERF_CYCLES after strobes 0x%x", strb));
+    env.expect_reg(static_cast<uint16_t>(kRegCmplBase + 8), 0,
+                   fmt("CMPL2 after strobes 0x%x", strb));
+  }
+
+  env.log.info("pushing the window; the job must be the one written with full strobes");
+  env.push(held, true, false);
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_level(2, kJobTimeout, "two jobs");
+
+  env.log.info("popping with partial strobes; both records must stay");
+  for (const uint8_t strb : strobes) {
+    bool slverr = false;
+    env.write(kRegCmplPop, env.rng.u32(), &slverr, strb);
+    if (!slverr) {
+      env.log.error(fmt("pop with strobes 0x%x got no PSLVERR", strb));
+    }
+    env.expect_reg(kRegEntries, 2, fmt("ENTRIES after a pop with strobes 0x%x", strb));
+  }
+  env.wait_all(kJobTimeout, "two jobs");
+}
+
+TB_TEST(reg_push_back_to_back, 4000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  env.apb.max_waited = 0;
+  enum class Order { kAscending, kDescending, kRandom, kTagOnly, kNone };
+  const std::vector<std::pair<Order, const char*>> rounds = {
+      {Order::kAscending, "DESC0 first"},
+      {Order::kDescending, "DESC15 first"},
+      {Order::kRandom, "random order"},
+      {Order::kTagOnly, "DESC0 alone"},
+      {Order::kNone, "no window write"},
+  };
+  const std::vector<std::pair<int, int>> shapes = {{1, 1}, {2, 1}, {2, 2}, {4, 2}, {3, 3}};
+
+  // Push the first job, then write and push the second with no idle cycle between transfers
+  for (const auto& round : rounds) {
+    JobSpec first = shape(2, 2, 2, 1, 0, 1);
+    random_shape(first, env.rng, shapes);
+    first.prb_start = static_cast<int>(env.rng.below(kNumPrb - 2));
+    first.prb_count = 2;
+    place(first, env.next_window(), env.rng);
+    const int one = env.add_job(first);
+    int two = -1;
+    if (round.first == Order::kTagOnly || round.first == Order::kNone) {
+      JobSpec again = env.jobs[one].spec;
+      if (round.first == Order::kTagOnly) {
+        again.tag = static_cast<uint16_t>(again.tag == 0x00FF ? 0x0100 : again.tag ^ 0x00FF);
+      }
+      two = env.add_job(again, false);
+    } else {
+      JobSpec second = first;
+      second.tag = 0;
+      random_shape(second, env.rng, shapes);
+      place(second, env.next_window(), env.rng);
+      two = env.add_job(second);
+    }
+    write_window(env, one);
+
+    std::vector<int> words;
+    for (int word = 0; word < kDescWords; ++word) {
+      if (round.first != Order::kTagOnly || word == 0) {
+        words.push_back(word);
+      }
+    }
+    if (round.first == Order::kDescending) {
+      std::reverse(words.begin(), words.end());
+    } else if (round.first == Order::kRandom) {
+      for (size_t index = words.size() - 1; index > 0; --index) {
+        std::swap(words[index], words[env.rng.below(static_cast<uint32_t>(index + 1))]);
+      }
+    } else if (round.first == Order::kNone) {
+      words.clear();
+    }
+
+    env.log.info(fmt("round %s: push, then %zu window writes and a push", round.second,
+                     words.size()));
+    std::string waits;
+    const uint64_t start = env.cycle();
+    env.write(kRegDescPush, env.rng.u32());
+    env.accepted(one);
+    for (const int word : words) {
+      env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.jobs[two].words[word]);
+      waits += fmt(" %d", env.apb.waited());
+    }
+    env.write(kRegDescPush, env.rng.u32());
+    env.accepted(two);
+    waits += fmt(" %d", env.apb.waited());
+    const uint64_t transfers = words.size() + 2;
+    env.log.info(fmt("round %s: %llu transfers in %llu cycles, wait states%s", round.second,
+                     static_cast<unsigned long long>(transfers),
+                     static_cast<unsigned long long>(env.cycle() - start), waits.c_str()));
+    env.wait_all(kJobTimeout, fmt("round %s", round.second));
+  }
+  env.log.info(fmt("longest run of wait states: %d, bound %d", env.apb.max_waited,
+                   kPushCopyWaits));
 }
 
 // Jobs at 2x2 and small shapes

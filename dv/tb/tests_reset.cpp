@@ -521,4 +521,132 @@ TB_TEST(abort_before_issue, 8000000) {
                "jobs after the abort");
 }
 
+// A job killed with reads and LLR blocks still queued writes only its own bytes
+
+namespace {
+
+enum class KillCause { kAbort, kReadError };
+
+struct KillTraffic {
+  bool killed = false;
+  uint64_t kill_cycle = 0;
+  int writes_at_kill = 0;
+  int reads_before = 0;
+  int reads_after = 0;
+  int bursts_before = 0;
+  int bursts_after = 0;
+  uint64_t bytes_after = 0;
+};
+
+void kill_with_queued_writes(Env& env, KillCause cause) {
+  const bool abort = cause == KillCause::kAbort;
+
+  // Slow memory and write backpressure, so that write blocks queue up behind 8 bursts
+  env.axi.profile.read_latency_min = 100;
+  env.axi.profile.read_latency_max = 200;
+  env.axi.profile.write_latency_min = 200;
+  env.axi.profile.write_latency_max = 300;
+  env.axi.profile.awready_gap = 0.6;
+  env.axi.profile.wready_gap = 0.6;
+
+  // Killed job with gaps between its LLR blocks, and the job behind it
+  JobSpec spec = job_shape(4, 4, 6, 14, static_cast<int>(env.rng.below(kNumPrb - 24)), 24, 7);
+  place(spec, env.next_window(), env.rng, LlrLayout::kGaps);
+  const int killed = env.add_job(spec);
+  const JobSpec placed = env.jobs[killed].spec;
+  const uint32_t window = placed.h_base & kWindowMask;
+  const int next = add_placed(env, job_shape(2, 2, 4, 12, 100, 6, 5));
+  int input_count = 0;
+  input_beats(placed, [&input_count](uint8_t, uint32_t) { ++input_count; });
+
+  // Count the killed job's traffic on both sides of the kill
+  auto traffic = std::make_shared<KillTraffic>();
+  env.axi.on_read_request = [traffic, window](uint8_t, uint32_t addr, int len, uint64_t) {
+    if ((addr & kWindowMask) == window) {
+      (traffic->killed ? traffic->reads_after : traffic->reads_before) += len + 1;
+    }
+  };
+  env.axi.on_write_request = [traffic, window](uint32_t addr, int, uint64_t) {
+    if ((addr & kWindowMask) == window) {
+      ++(traffic->killed ? traffic->bursts_after : traffic->bursts_before);
+    }
+  };
+  const auto commit = env.axi.on_commit;
+  env.axi.on_commit = [traffic, window, commit](uint32_t addr, uint8_t value) {
+    commit(addr, value);
+    if (traffic->killed && (addr & kWindowMask) == window) {
+      ++traffic->bytes_after;
+    }
+  };
+
+  // The read error hits an IQ beat two thirds into the job
+  uint32_t error_addr = 0;
+  if (!abort) {
+    const uint32_t prb = static_cast<uint32_t>(placed.prb_start + 2 * placed.prb_count / 3);
+    error_addr = placed.iq_base + 6 * placed.iq_sym_stride + prb * placed.iq_prb_stride;
+    env.axi.add_error(ErrorRange{error_addr, error_addr + kBeatBytes - 1, kRespSlverr, true, false});
+    env.axi.on_read_beat = [traffic, &env, error_addr](uint8_t, uint32_t addr, uint8_t resp,
+                                                       uint64_t cycle) {
+      if (resp != kRespOkay && addr == error_addr && !traffic->killed) {
+        traffic->killed = true;
+        traffic->kill_cycle = cycle + 1;
+        traffic->writes_at_kill = env.axi.writes_outstanding();
+      }
+    };
+    env.log.info(fmt("read error on the IQ beat at 0x%08x", error_addr));
+  }
+
+  env.write(kRegCtrl, kCtrlEnable);
+  env.log.info(fmt("pushing %s, %d input beats", placed.describe().c_str(), input_count));
+  env.push(killed);
+  if (!abort) {
+    env.push(next);
+  }
+
+  // Abort once 8 bursts are outstanding and reads are still to come
+  if (abort) {
+    wait_for(
+        env,
+        [&env, traffic]() {
+          return traffic->bursts_before >= 12 && env.axi.writes_outstanding() == 8 &&
+                 env.axi.reads_outstanding() > 0;
+        },
+        kTimeout, "8 write bursts outstanding in mid-job");
+    env.write(kRegCtrl, kCtrlEnable | kCtrlAbort);
+    traffic->killed = true;
+    traffic->kill_cycle = env.cycle() - 1;
+    traffic->writes_at_kill = env.axi.writes_outstanding();
+    env.push(next);
+  }
+  env.expect_killed(killed, abort ? oyx::kStatusAborted : oyx::kStatusAxiReadError);
+  env.wait_all(kTimeout, "killed job and the job behind it");
+
+  env.log.info(fmt("kill at cycle %llu with %d write bursts outstanding; before it %d read beats "
+                   "and %d write bursts, after it %d read beats, %d write bursts and %llu bytes "
+                   "committed in the killed job's window",
+                   static_cast<unsigned long long>(traffic->kill_cycle), traffic->writes_at_kill,
+                   traffic->reads_before, traffic->bursts_before, traffic->reads_after,
+                   traffic->bursts_after, static_cast<unsigned long long>(traffic->bytes_after)));
+  if (!traffic->killed) {
+    env.log.error("the job was never killed");
+  } else if (traffic->reads_before >= input_count) {
+    env.log.error("every read of the job was issued before the kill; the job is too short");
+  }
+  if (abort && traffic->writes_at_kill < 8) {
+    env.log.error("fewer than 8 write bursts were outstanding at the kill");
+  }
+
+  // The final memory check fails on any byte written outside a job's own LLR and SINR bytes
+  env.axi.clear_errors();
+  run_job_list(env, {job_shape(3, 2, 8, 2, 7, 3)}, "job after the kill");
+}
+
+}  // namespace
+
+TB_TEST(kill_queued_writes_abort, 8000000) { kill_with_queued_writes(env, KillCause::kAbort); }
+
+TB_TEST(kill_queued_writes_read_error, 8000000) {
+  kill_with_queued_writes(env, KillCause::kReadError);
+}
+
 }  // namespace tb
