@@ -62,9 +62,9 @@ branch, because every RAM of the block maps to macros. The instances and
 parameter sets of one module are merged, so a point counts as hit when any
 instance hits it.
 Tests that pass are counted, and so are the tests listed in
-``dv/known_issues.txt``. Those fail on a disputed one-cycle read timing, not
-on the behaviour that their cover points record, and the target reports each
-of them by name.
+``dv/known_issues.txt``. Those fail for the reason listed there, not on the
+behaviour that their cover points record, and the target reports each of them
+by name.
 
 The target fails when either figure is below 90%, when a cover point is not
 hit, when a test fails, or when an exclusion matches nothing.
