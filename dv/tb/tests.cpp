@@ -512,11 +512,12 @@ TB_TEST(reg_partial_strobe, 2000000) {
 TB_TEST(reg_push_back_to_back, 4000000) {
   env.write(kRegCtrl, kCtrlEnable);
   env.apb.max_waited = 0;
-  enum class Order { kAscending, kDescending, kRandom, kTagOnly, kNone };
+  enum class Order { kAscending, kDescending, kRandom, kOthersFirst, kTagOnly, kNone };
   const std::vector<std::pair<Order, const char*>> rounds = {
       {Order::kAscending, "DESC0 first"},
       {Order::kDescending, "DESC15 first"},
       {Order::kRandom, "random order"},
+      {Order::kOthersFirst, "reads and IRQ_ENABLE first"},
       {Order::kTagOnly, "DESC0 alone"},
       {Order::kNone, "no window write"},
   };
@@ -568,6 +569,12 @@ TB_TEST(reg_push_back_to_back, 4000000) {
     const uint64_t start = env.cycle();
     env.write(kRegDescPush, env.rng.u32());
     env.accepted(one);
+    if (round.first == Order::kOthersFirst) {
+      env.read(kRegStatus);
+      env.read(kRegCmplBase);
+      env.write(kRegIrqEnable, 0);
+      waits += " (reads and IRQ_ENABLE)";
+    }
     for (const int word : words) {
       env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.jobs[two].words[word]);
       waits += fmt(" %d", env.apb.waited());
@@ -575,7 +582,7 @@ TB_TEST(reg_push_back_to_back, 4000000) {
     env.write(kRegDescPush, env.rng.u32());
     env.accepted(two);
     waits += fmt(" %d", env.apb.waited());
-    const uint64_t transfers = words.size() + 2;
+    const uint64_t transfers = words.size() + (round.first == Order::kOthersFirst ? 5 : 2);
     env.log.info(fmt("round %s: %llu transfers in %llu cycles, wait states%s", round.second,
                      static_cast<unsigned long long>(transfers),
                      static_cast<unsigned long long>(env.cycle() - start), waits.c_str()));
