@@ -54,8 +54,8 @@ constexpr uint32_t kIrqSoftResetDone = OYX_IRQ_SOFT_RESET_DONE;
 
 constexpr int kQueueEntries = OYX_QUEUE_DEPTH;
 
-// Wait states of a window write or push while a push copies the window
-constexpr int kPushCopyWaits = 8;
+// Most wait states of a window write or push while a push copies the window
+constexpr int kPushCopyWaits = 6;
 constexpr int kMaxJobsActive = OYX_MAX_JOBS_ACTIVE;
 
 inline int status_busy(uint32_t status) { return status & OYX_STATUS_BUSY; }

@@ -1,5 +1,6 @@
 // Behavioural stand-in for the block, built from the model
 
+#include <algorithm>
 #include <array>
 #include <cstring>
 #include <deque>
@@ -17,6 +18,7 @@ namespace {
 
 constexpr int kMaxBurstBeats = 16;
 constexpr int kQueueEntriesForModel = 16;
+constexpr int kCopyCycles = 8;
 constexpr uint32_t kBeatMask = ~static_cast<uint32_t>(kBeatBytes - 1);
 
 struct Burst {
@@ -114,7 +116,7 @@ class ModelDut : public Dut {
   void reset_all();
   uint32_t reg_read(uint16_t addr) const;
   bool apb_error(uint16_t addr, bool write, uint8_t strb) const;
-  bool apb_wait(uint16_t addr, bool write) const;
+  bool apb_wait(uint16_t addr, bool write, uint8_t strb) const;
   void apb_write(uint16_t addr, uint32_t data);
   void flush_queue();
   void post(uint8_t status, const oyx::Record& record);
@@ -141,7 +143,7 @@ class ModelDut : public Dut {
   uint32_t perf_eq_ = 0;
   bool perf_clear_ = false;
   uint32_t prdata_q_ = 0;
-  int copy_left_ = 0;
+  int copy_age_ = kCopyCycles;
   uint32_t window_[kDescWords] = {};
   std::deque<std::array<uint32_t, kDescWords>> queue_;
   std::deque<std::array<uint32_t, 8>> records_;
@@ -190,7 +192,7 @@ void ModelDut::reset_all() {
   perf_qr_ = 0;
   perf_eq_ = 0;
   prdata_q_ = 0;
-  copy_left_ = 0;
+  copy_age_ = kCopyCycles;
   queue_.clear();
   flushed_.clear();
   records_.clear();
@@ -264,10 +266,17 @@ bool ModelDut::apb_error(uint16_t addr, bool write, uint8_t strb) const {
   return false;
 }
 
-// Window writes and pushes wait while a push copies the window
-bool ModelDut::apb_wait(uint16_t addr, bool write) const {
+// A window write waits for the copy of its word and a push for the whole copy. The copy
+// takes two words in each of the 8 cycles after the push.
+bool ModelDut::apb_wait(uint16_t addr, bool write, uint8_t strb) const {
   const uint16_t word = addr & 0xFFC;
-  return write && copy_left_ > 0 && word >= 0x040 && word <= 0x080;
+  if (!write || apb_error(addr, write, strb)) {
+    return false;
+  }
+  if (word >= 0x040 && word <= 0x07C) {
+    return queue_.size() < kQueueEntriesForModel && copy_age_ < (word - 0x040) / 8;
+  }
+  return word == 0x080 && copy_age_ < kCopyCycles - 1;
 }
 
 void ModelDut::flush_queue() {
@@ -309,7 +318,7 @@ void ModelDut::apb_write(uint16_t addr, uint32_t data) {
     std::array<uint32_t, kDescWords> entry;
     std::copy(window_, window_ + kDescWords, entry.begin());
     queue_.push_back(entry);
-    copy_left_ = kDescWords / 2;
+    copy_age_ = 0;
   } else if (word == 0x0E0) {
     records_.pop_front();
   }
@@ -486,7 +495,7 @@ void ModelDut::drive(Pins& p) {
   }
   const bool active = !in_reset();
   const bool access = active && p.psel && p.penable;
-  const bool wait = access && apb_wait(p.paddr, p.pwrite);
+  const bool wait = access && apb_wait(p.paddr, p.pwrite, p.pstrb);
   p.pready = active && !wait ? 1 : 0;
   p.prdata = access && !p.pwrite ? prdata_q_ : 0;
   p.pslverr = access && !wait && apb_error(p.paddr, p.pwrite, p.pstrb) ? 1 : 0;
@@ -556,11 +565,9 @@ void ModelDut::clock(Pins& p) {
   }
 
   // Register access
-  const bool access = p.psel && p.penable && !apb_wait(p.paddr, p.pwrite);
+  const bool access = p.psel && p.penable && !apb_wait(p.paddr, p.pwrite, p.pstrb);
   const bool full_write = p.pwrite && (p.pstrb & 0xF) == 0xF;
-  if (copy_left_ > 0) {
-    --copy_left_;
-  }
+  copy_age_ = std::min(copy_age_ + 1, kCopyCycles);
   if (access && !apb_error(p.paddr, p.pwrite, p.pstrb) && p.pwrite) {
     apb_write(p.paddr, p.pwdata);
   } else if (access && full_write && (p.paddr & 0xFFC) == 0x080) {

@@ -457,6 +457,15 @@ TB_TEST(reg_partial_strobe, 2000000) {
   env.write(kRegIrqEnable, kIrqOverflow);
   const int queued = env.add_job(tiny_job(env, false));
   env.push(queued);
+
+  // A refused write gets no wait states, even while the push is copied
+  bool slverr = false;
+  env.write(static_cast<uint16_t>(kRegDescBase + 4 * (kDescWords - 1)), 0, &slverr, 0x7);
+  if (!slverr || env.apb.waited() != 0) {
+    env.log.error(fmt("DESC15 write with strobes 0x7 right after a push: PSLVERR %d, %d wait "
+                      "states, expected PSLVERR and none",
+                      slverr ? 1 : 0, env.apb.waited()));
+  }
   JobSpec spec = shape(2, 2, 4, 2, static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
   place(spec, env.next_window(), env.rng);
   const int held = env.add_job(spec);
@@ -569,6 +578,18 @@ TB_TEST(reg_push_back_to_back, 4000000) {
     const uint64_t start = env.cycle();
     env.write(kRegDescPush, env.rng.u32());
     env.accepted(one);
+    const uint64_t push = env.cycle() - 1;
+
+    // A transfer whose access phase starts in cycle A waits until the copy cycle of its word
+    auto expect_waits = [&env, push](const char* what, uint64_t access, uint64_t copied) {
+      const int want = copied > access ? static_cast<int>(copied - access) : 0;
+      if (env.apb.waited() != want) {
+        env.log.error(fmt("%s with its access phase %llu cycles after the push got %d wait "
+                          "states, expected %d",
+                          what, static_cast<unsigned long long>(access - push), env.apb.waited(),
+                          want));
+      }
+    };
     if (round.first == Order::kOthersFirst) {
       env.read(kRegStatus);
       env.read(kRegCmplBase);
@@ -576,11 +597,15 @@ TB_TEST(reg_push_back_to_back, 4000000) {
       waits += " (reads and IRQ_ENABLE)";
     }
     for (const int word : words) {
+      const uint64_t access = env.cycle() + 1;
       env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.jobs[two].words[word]);
+      expect_waits(fmt("DESC%d write", word).c_str(), access, push + 1 + word / 2);
       waits += fmt(" %d", env.apb.waited());
     }
+    const uint64_t access = env.cycle() + 1;
     env.write(kRegDescPush, env.rng.u32());
     env.accepted(two);
+    expect_waits("push", access, push + kDescWords / 2);
     waits += fmt(" %d", env.apb.waited());
     const uint64_t transfers = words.size() + (round.first == Order::kOthersFirst ? 5 : 2);
     env.log.info(fmt("round %s: %llu transfers in %llu cycles, wait states%s", round.second,
