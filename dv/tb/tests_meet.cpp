@@ -694,7 +694,7 @@ void kill_meets_start(Env& env, uint32_t command) {
   const int kill_status = soft ? oyx::kStatusSoftReset : oyx::kStatusAborted;
   const int queued_status = soft ? oyx::kStatusFlushed : oyx::kStatusOk;
   constexpr int kJobs = kMaxJobsActive + 1;
-  constexpr int kEarly = 12;
+  constexpr int kEarly = 64;
   constexpr int kBefore = 3;
   constexpr int kAfter = 8;
 
