@@ -137,8 +137,9 @@ Invariants
      - The memory check at the end of every top-level test counts the writes
        of every byte and fails on a byte written twice or never, and on a
        byte outside every job's LLR and SINR bytes. A killed job may write
-       only its own bytes, which the ``kill_queued_writes_*`` tests exercise
-       with write blocks queued at the kill
+       only its own bytes, and the ``kill_queued_writes_*`` tests, which kill
+       a job with write blocks queued, also check that each of its LLR blocks
+       and SINR reports is written in full or not at all
    * - The equalizer never reads a filter bank that the QR side is writing
      - The ``WriteOnlyQrBank`` and ``ReadOnlyEqBank`` assertions of
        ``oyx_fbuf`` in every test, and ``dv/formal/job_banks.sby``

@@ -176,6 +176,9 @@ class Env {
         status == oyx::kStatusAxiReadError || status == oyx::kStatusAxiWriteError;
   }
 
+  // Number of times the block has written a byte, up to 255
+  int write_count(uint32_t addr) const { return written_.get(addr); }
+
   // Check bytes of one job against memory now; returns the number of mismatches
   int check_job_memory(int job, const std::string& when);
 

@@ -642,6 +642,45 @@ void kill_with_queued_writes(Env& env, KillCause cause) {
     env.log.error("fewer than 8 write bursts were outstanding at the kill");
   }
 
+  // Every LLR block and SINR report of the killed job is written in full or not at all
+  int whole = 0;
+  int untouched = 0;
+  int cut = 0;
+  auto check_item = [&env, &whole, &untouched, &cut](uint32_t base, uint32_t bytes,
+                                                     const std::string& what) {
+    uint32_t written = 0;
+    for (uint32_t offset = 0; offset < bytes; ++offset) {
+      written += env.write_count(base + offset) > 0 ? 1 : 0;
+    }
+    if (written == 0) {
+      ++untouched;
+    } else if (written == bytes) {
+      ++whole;
+    } else {
+      if (cut < 5) {
+        env.log.error(fmt("%s of the killed job at 0x%08x has %u of its %u bytes written",
+                          what.c_str(), base, written, bytes));
+      }
+      ++cut;
+    }
+  };
+  const uint32_t block = static_cast<uint32_t>(llr_block_bytes(placed));
+  for (int prb = placed.prb_start; prb < placed.prb_start + placed.prb_count; ++prb) {
+    const uint32_t p = static_cast<uint32_t>(prb);
+    for (int sym = 0; sym < placed.s; ++sym) {
+      const uint32_t base = placed.llr_base + static_cast<uint32_t>(sym) * placed.llr_sym_stride +
+                            p * placed.llr_prb_stride;
+      check_item(base, block, fmt("LLR block of PRB %d symbol %d", prb, sym));
+    }
+    for (int occ = 0; occ < (placed.two_occ ? 2 : 1); ++occ) {
+      const uint32_t base = placed.sinr_base + p * placed.sinr_prb_stride + 16u * occ;
+      check_item(base, 2u * placed.n, fmt("SINR report of PRB %d occasion %d", prb, occ));
+    }
+  }
+  env.log.info(fmt("killed job: %d LLR blocks and SINR reports written in full, %d untouched, "
+                   "%d cut",
+                   whole, untouched, cut));
+
   // The final memory check fails on any byte written outside a job's own LLR and SINR bytes
   env.axi.clear_errors();
   run_job_list(env, {job_shape(3, 2, 8, 2, 7, 3)}, "job after the kill");
