@@ -559,6 +559,31 @@ TB_TEST(meet_pop_post, 4000000) {
     }
   }
 
+  // CMPL0 and IRQ_STATUS read around the posting return the state of their setup cycle
+  for (const int offset : {0, 1, 2}) {
+    const uint64_t at = probe.edge + offset;
+    const bool seen = offset >= 2;
+    for (const uint16_t addr : {kRegCmplBase, kRegIrqStatus}) {
+      uint32_t value = 0;
+      uint32_t want = 0;
+      replay(env, fmt("read of 0x%03x at %s from the posting", addr,
+                      edge_text(at, probe.edge).c_str()),
+             [&](Env& run) {
+               IrqWatch watch(run);
+               const int job = start_irq_job(run, second);
+               want = addr == kRegIrqStatus ? kIrqDone : run.jobs[job].spec.tag;
+               value = read_at(run, at, addr);
+               watch.wait(kTimeout, "record of the job");
+               run.wait_all(kTimeout, "job");
+             });
+      if (value != (seen ? want : 0u)) {
+        env.log.error(fmt("read of 0x%03x at %s from the posting returns 0x%08x, expected "
+                          "0x%08x",
+                          addr, edge_text(at, probe.edge).c_str(), value, seen ? want : 0u));
+      }
+    }
+  }
+
   // One record present: the pop removes it and the new record stays
   auto full_case = [&](int64_t pop_at, Outcome& out) {
     return [&first, &second, &out, pop_at](Env& run) {
