@@ -28,6 +28,7 @@ lint:
 	slang -q -Werror -f $(SIM_F) --top $(TOP)
 	@echo "lint: slang on $(SIM_F) with SYNTHESIS defined, top $(TOP)"
 	slang -q -Werror -DSYNTHESIS -f $(SIM_F) --top $(TOP)
+	@$(MAKE) --no-print-directory format
 	@echo "lint: PASS"
 
 elab:

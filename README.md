@@ -79,7 +79,7 @@ The targets are:
 
 | Target | What it does |
 |---|---|
-| lint | Verilator -Wall and slang on the whole design, with and without SYNTHESIS |
+| lint | Verilator -Wall and slang on the whole design, with and without SYNTHESIS, and the format check |
 | elab | Yosys reads the design and fails on a latch, loop, undriven or multiply driven net |
 | format | Verible format check of every RTL file |
 | model | Self-test of the bit-exact model against double precision |
