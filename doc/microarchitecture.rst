@@ -435,7 +435,9 @@ then M stream beats with their row index. The products cannot be stalled.
    * - Step
      - Work
    * - Adder tree
-     - Two stages over the eight lanes, at full width
+     - Three stages at full width: four rows of full adders reduce the
+       eight lanes to a sum and a carry word, then the low 28 bits and the
+       high 28 bits with the low carry are added in turn
    * - Hold beat
      - mse, dead, t1, t2 and the two RECIP inputs of the layer
    * - Stream beats
