@@ -464,4 +464,120 @@ module oyx_job
     `OYX_ASSERT(ok_until_killed_a, !busy_q[s] || killed_q[s] || (status_q[s] == STATUS_OK))
   end
 
+`ifndef SYNTHESIS
+  localparam int unsigned PtrW = $clog2(NumSlots);
+  localparam int unsigned CountW = 4;
+
+  // Follow each slot from its start to its record, apart from the slot state
+  logic [NumSlots-1:0] trace_started_q;
+  logic [NumSlots-1:0] trace_eoj_q;
+  logic [NumSlots-1:0] trace_hn_done_q;
+  logic [NumSlots-1:0] trace_iq_done_q;
+  logic [  CountW-1:0] owed_q;
+  logic                take;
+
+  assign take = desc_valid_i && desc_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trace_started_q <= '0;
+      trace_eoj_q     <= '0;
+      trace_hn_done_q <= '0;
+      trace_iq_done_q <= '0;
+      owed_q          <= '0;
+    end else if (clear_i) begin
+      trace_started_q <= '0;
+      owed_q          <= '0;
+    end else begin
+      for (int s = 0; s < NumSlots; s++) begin
+        if (start_job && (free_slot == slot_t'(s))) begin
+          trace_started_q[s] <= 1'b1;
+          trace_eoj_q[s]     <= 1'b0;
+          trace_hn_done_q[s] <= 1'b0;
+          trace_iq_done_q[s] <= 1'b0;
+        end else begin
+          if (post && (order_head.slot == slot_t'(s))) begin
+            trace_started_q[s] <= 1'b0;
+          end
+          if (eoj_valid_i && (eoj_i.slot == slot_t'(s))) begin
+            trace_eoj_q[s] <= 1'b1;
+          end
+          if (hn_done && (hn_done_slot == slot_t'(s))) begin
+            trace_hn_done_q[s] <= 1'b1;
+          end
+          if (iq_done && (iq_done_slot == slot_t'(s))) begin
+            trace_iq_done_q[s] <= 1'b1;
+          end
+        end
+      end
+      owed_q <= owed_q + CountW'(take) - CountW'(cmpl_valid_q);
+    end
+  end
+
+  // Count the live entries of a list that name a slot
+  function automatic logic [2:0] order_count(input order_t entries[NumSlots],
+                                             input logic [PtrW-1:0] rd_ptr,
+                                             input logic [SlotLevelW-1:0] level, input slot_t slot);
+    order_count = '0;
+    for (int i = 0; i < NumSlots; i++) begin
+      if ((SlotLevelW'(PtrW'(32'(i) - 32'(rd_ptr))) < level) && (entries[i].slot == slot)) begin
+        order_count += 3'd1;
+      end
+    end
+  endfunction
+
+  function automatic logic [2:0] list_count(input slot_t entries[NumSlots],
+                                            input logic [PtrW-1:0] rd_ptr,
+                                            input logic [SlotLevelW-1:0] level, input slot_t slot);
+    list_count = '0;
+    for (int i = 0; i < NumSlots; i++) begin
+      if ((SlotLevelW'(PtrW'(32'(i) - 32'(rd_ptr))) < level) && (entries[i] == slot)) begin
+        list_count += 3'd1;
+      end
+    end
+  endfunction
+
+  // Start lists and completion order
+  `OYX_ASSERT(order_pointers_a, u_order.wr_ptr_q == PtrW'(u_order.rd_ptr_q + u_order.level_q))
+  `OYX_ASSERT(hn_jobs_pointers_a,
+              u_hn_jobs.wr_ptr_q == PtrW'(u_hn_jobs.rd_ptr_q + u_hn_jobs.level_q))
+  `OYX_ASSERT(iq_jobs_pointers_a,
+              u_iq_jobs.wr_ptr_q == PtrW'(u_iq_jobs.rd_ptr_q + u_iq_jobs.level_q))
+
+  // Slot state against the observed history
+  `OYX_ASSERT(busy_tracks_starts_a, busy_q == trace_started_q)
+  `OYX_ASSERT(records_owed_a, 32'(owed_q) == 32'(order_level) + 32'(cmpl_valid_q))
+  `OYX_ASSERT(records_owed_in_range_a, 32'(owed_q) <= NumSlots + 1)
+  `OYX_ASSERT_NEVER(
+      post_incomplete_a,
+      post && !(trace_started_q[order_head.slot] && trace_eoj_q[order_head.slot] && trace_hn_done_q[order_head.slot] && trace_iq_done_q[order_head.slot]))
+  `OYX_ASSERT_NEVER(
+      hn_cmd_dead_slot_a,
+      hn_cmd_valid_o && !(trace_started_q[hn_cmd_o.slot] && !trace_hn_done_q[hn_cmd_o.slot]))
+  `OYX_ASSERT_NEVER(
+      pair_dead_slot_a,
+      pair_valid_o && !(trace_started_q[pair_o.slot] && !trace_hn_done_q[pair_o.slot]))
+  `OYX_ASSERT_NEVER(
+      iq_cmd_dead_slot_a,
+      iq_cmd_valid_o && !(trace_started_q[iq_cmd_o.slot] && !trace_iq_done_q[iq_cmd_o.slot]))
+
+  // Every started slot appears once in the completion order and once on each side until done
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_unique
+    `OYX_ASSERT(slot_unique_in_order_a, order_count(
+                u_order.mem_q, u_order.rd_ptr_q, u_order.level_q, slot_t'(s)) == 3'(busy_q[s]))
+    `OYX_ASSERT(
+        slot_unique_with_hn_a, list_count(
+        u_hn_jobs.mem_q, u_hn_jobs.rd_ptr_q, u_hn_jobs.level_q, slot_t'(s)
+        ) + 3'((int'(u_hn.state_q) != 0) && (u_hn.slot_q == slot_t'(s))) == 3'(hn_open_q[s]))
+    `OYX_ASSERT(
+        slot_unique_with_iq_a, list_count(
+        u_iq_jobs.mem_q, u_iq_jobs.rd_ptr_q, u_iq_jobs.level_q, slot_t'(s)
+        ) + 3'((int'(u_iq.state_q) != 0) && (u_iq.slot_q == slot_t'(s))) == 3'(iq_open_q[s]))
+    `OYX_ASSERT(slot_marker_tracked_a, !busy_q[s] || (eoj_seen_q[s] == trace_eoj_q[s]))
+    `OYX_ASSERT(slot_hn_tracked_a, !busy_q[s] || (hn_open_q[s] == !trace_hn_done_q[s]))
+    `OYX_ASSERT(slot_iq_tracked_a, !busy_q[s] || (iq_open_q[s] == !trace_iq_done_q[s]))
+    `OYX_ASSERT(slot_idle_closed_a, busy_q[s] || (!hn_open_q[s] && !iq_open_q[s]))
+  end
+`endif
+
 endmodule

@@ -154,4 +154,76 @@ module oyx_job_banks
   `OYX_ASSERT_STABLE(qr_bank_stable_a, qr_bank_valid_o, qr_bank_ready_i, qr_bank_o)
   `OYX_ASSERT_STABLE(eq_pair_stable_a, eq_pair_valid_o, eq_pair_ready_i, eq_pair_o)
 
+`ifndef SYNTHESIS
+  localparam int unsigned PtrW = $clog2(PairDepth);
+
+  // Count the banks held by each side
+  logic       eq_reading;
+  logic [1:0] readers;
+  logic [1:0] holders;
+
+  always_comb begin
+    readers = '0;
+    holders = '0;
+    for (int b = 0; b < NumBanks; b++) begin
+      readers += 2'(state_q[b] == BANK_EQ_READING);
+      holders += 2'(state_q[b] inside {BANK_QR_WRITING, BANK_FULL});
+    end
+  end
+
+  assign eq_reading = readers != '0;
+
+  // Shadow the pairs in push order with the bank granted to each
+  pair_cmd_t [ PairDepth-1:0] shadow_pair_q;
+  logic      [ PairDepth-1:0] shadow_bank_q;
+  logic      [      PtrW-1:0] shadow_rd_q;
+  logic      [      PtrW-1:0] shadow_wr_q;
+  logic      [      PtrW-1:0] shadow_grant_q;
+  logic      [PairLevelW-1:0] shadow_granted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_rd_q      <= '0;
+      shadow_wr_q      <= '0;
+      shadow_grant_q   <= '0;
+      shadow_granted_q <= '0;
+    end else if (clear_i) begin
+      shadow_rd_q      <= '0;
+      shadow_wr_q      <= '0;
+      shadow_grant_q   <= '0;
+      shadow_granted_q <= '0;
+    end else begin
+      shadow_rd_q      <= shadow_rd_q + PtrW'(eq_fire);
+      shadow_wr_q      <= shadow_wr_q + PtrW'(pair_push_i);
+      shadow_grant_q   <= shadow_grant_q + PtrW'(grant);
+      shadow_granted_q <= shadow_granted_q + PairLevelW'(grant) - PairLevelW'(eq_fire);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (pair_push_i) begin
+      shadow_pair_q[shadow_wr_q] <= pair_i;
+    end
+    if (grant) begin
+      shadow_bank_q[shadow_grant_q] <= qr_bank_o;
+    end
+  end
+
+  // Pair store and bank pointers against the bank states
+  `OYX_ASSERT(pair_pointers_a, u_pairs.wr_ptr_q == PtrW'(u_pairs.rd_ptr_q + u_pairs.level_q))
+  `OYX_ASSERT_NEVER(grant_with_writer_a, grant && qr_writing)
+  `OYX_ASSERT(done_bank_writing_a, !qr_writing || (state_q[done_bank_q] == BANK_QR_WRITING))
+  `OYX_ASSERT(release_bank_reading_a, !eq_reading || (state_q[release_bank_q] == BANK_EQ_READING))
+  `OYX_ASSERT(grant_after_done_a, grant_bank_q == (done_bank_q ^ qr_writing))
+  `OYX_ASSERT(eq_after_release_a, eq_bank_q == (release_bank_q ^ readers[0]))
+  `OYX_ASSERT(grant_after_eq_a, grant_bank_q == (eq_bank_q ^ fifo_level[0] ^ ungranted_q[0]))
+  `OYX_ASSERT(granted_pairs_hold_banks_a, 32'(fifo_level) - 32'(ungranted_q) == 32'(holders))
+
+  // The equalizer gets every pair once, in push order, with the bank granted to it
+  `OYX_ASSERT(granted_in_store_a, 32'(shadow_granted_q) + 32'(ungranted_q) == 32'(fifo_level))
+  `OYX_ASSERT_NEVER(eq_before_grant_a, eq_fire && (shadow_granted_q == '0))
+  `OYX_ASSERT_NEVER(eq_pair_order_a, eq_fire && (eq_pair_o.pair != shadow_pair_q[shadow_rd_q]))
+  `OYX_ASSERT_NEVER(eq_bank_order_a, eq_fire && (eq_pair_o.bank != shadow_bank_q[shadow_rd_q]))
+`endif
+
 endmodule

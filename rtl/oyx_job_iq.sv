@@ -215,6 +215,7 @@ module oyx_job_iq
   assign slot_o = slot_q;
   assign idle_o = state_q == IQ_IDLE;
 
+  `OYX_ASSERT(state_legal_a, state_q inside {IQ_IDLE, IQ_PREROLL, IQ_CMD})
   `OYX_ASSERT_STABLE(iq_cmd_stable_a, iq_cmd_valid_o, iq_cmd_ready_i, iq_cmd_o)
 
 endmodule
