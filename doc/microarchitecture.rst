@@ -416,6 +416,13 @@ has no write-back in flight, and each further row is checked again and waits
 if its write-back is still in flight. A pass 1 starts at least 3 cycles after
 the previous pass 1 ended, because the lanes share their accumulators.
 
+The Lanes parameter of oyx_qrd sets the number of lanes and the width of the
+register file, and its default of 8 is the product. A layout at reduced size
+sets it lower, for example Lanes = 4 through VERILOG_TOP_PARAMS, and then
+takes jobs with N up to Lanes only. The columns without a lane read as zero.
+make -C dv/unit/qrd test LANES=4 runs the unit testbench on that build with
+N limited to 4.
+
 An 8 x 8 pair takes 560 lane cycles: 400 pass rows, 144 filter rows and 16
 coefficient cycles. The unit testbench measures 561 cycles per pair with rows
 and banks always ready. busy_o is high from the first pass of a task until

@@ -5,7 +5,10 @@
 module oyx_qrd
   import oyx_pkg::*;
   import oyx_qr_pkg::*;
-(
+#(
+    // A layout at reduced size places fewer lanes, which limits N to Lanes
+    parameter int unsigned Lanes = MaxN
+) (
     input  logic                       clk_i,
     input  logic                       rst_ni,
     input  logic                       clear_i,
@@ -79,9 +82,12 @@ module oyx_qrd
   );
 
   // Store the matrix rows
+  localparam int unsigned StoredW = Lanes * 2 * AW;
+
   cplx_a_t [      MaxN-1:0] wb_data;
   cplx_a_t [      MaxN-1:0] store_wdata;
   cplx_a_t [      MaxN-1:0] store_rdata;
+  logic    [   StoredW-1:0] stored_rdata;
   logic                     wb_we;
   logic    [StoreAddrW-1:0] store_waddr;
 
@@ -99,16 +105,18 @@ module oyx_qrd
 
   oyx_ram_1r1w #(
       .Depth(StoreDepth),
-      .Width(StoreW)
+      .Width(StoredW)
   ) u_store (
       .clk_i  (clk_i),
       .we_i   (load_we || wb_we),
       .waddr_i(store_waddr),
-      .wdata_i(store_wdata),
+      .wdata_i(store_wdata[Lanes-1:0]),
       .re_i   (rd_en),
       .raddr_i(rd_addr),
-      .rdata_o(store_rdata)
+      .rdata_o(stored_rdata)
   );
+
+  assign store_rdata = StoreW'(stored_rdata);
 
   // Register the row
   cplx_a_t [MaxN-1:0] row_q;
@@ -208,7 +216,7 @@ module oyx_qrd
   // Place one lane per column
   cplx_prod_t [MaxN-1:0] prod;
 
-  for (genvar j = 0; j < MaxN; j++) begin : gen_lane
+  for (genvar j = 0; j < Lanes; j++) begin : gen_lane
     oyx_qrd_lane #(
         .Index(j)
     ) u_lane (
@@ -232,6 +240,13 @@ module oyx_qrd
         .prod_o            (prod[j]),
         .wdata_o           (wb_data[j])
     );
+  end
+
+  // Tie off the columns without a lane
+  for (genvar j = Lanes; j < MaxN; j++) begin : gen_no_lane
+    assign accum_re[j] = '0;
+    assign prod[j]     = '0;
+    assign wb_data[j]  = '0;
   end
 
   // Send the filter row products
@@ -277,6 +292,9 @@ module oyx_qrd
   `OYX_ASSERT(RowHeld, row_stalled |=> (clear_i || (row_valid_i && $stable(row_i))))
   `OYX_ASSERT(CoefAfterSquare, (ctl2.op == LANE_COEF) |-> y2_valid[ctl2.ctx])
   `OYX_ASSERT(BeatsOnlyFromStoredRows, beat_valid_o |-> !ctl6.generated)
+  `OYX_ASSERT(
+      LayersWithinLanes,
+      (row_valid_i && row_ready_o && row_i.is_diag) |-> (ctx_i[row_i.hdr.slot].n <= DimW'(Lanes)))
 `endif
 
 endmodule

@@ -6,7 +6,9 @@ SHELL := /bin/bash
 ROOT := $(abspath ../../..)
 RTL := $(ROOT)/rtl
 MODEL := $(ROOT)/dv/model
-BUILD_DIR ?= $(ROOT)/build/unit/qrd
+# LANES below 8 builds the reduced layout size, which takes N up to LANES
+LANES ?= 8
+BUILD_DIR ?= $(ROOT)/build/unit/qrd_lanes$(LANES)
 JOBS ?= 2
 SEEDS ?= 1 2 3 4 5 6 7 8
 
@@ -36,8 +38,8 @@ SIM := $(BUILD_DIR)/obj/Voyx_qrd_tb
 test: run
 
 run: $(SIM)
-	@echo "qrd: running seeds $(SEEDS) from random initial state"
-	@if $(SIM) +verilator+rand+reset+2 +verilator+seed+11 $(addprefix --seed=,$(SEEDS)); then \
+	@echo "qrd: running seeds $(SEEDS) from random initial state with $(LANES) lanes"
+	@if $(SIM) +verilator+rand+reset+2 +verilator+seed+11 --lanes=$(LANES) $(addprefix --seed=,$(SEEDS)); then \
 	  echo "qrd: PASS"; \
 	else \
 	  echo "qrd: FAIL"; exit 1; \
@@ -49,7 +51,7 @@ $(SIM): $(SOURCES) $(CXX_SOURCES) $(wildcard $(MODEL)/*.h) Makefile
 	@echo "qrd: building with Verilator in $(BUILD_DIR)"
 	@mkdir -p $(BUILD_DIR)
 	verilator --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style -I$(RTL) --top-module oyx_qrd_tb \
+	  -Wno-fatal -Wno-lint -Wno-style -I$(RTL) --top-module oyx_qrd_tb -GLanes=$(LANES) \
 	  -Mdir $(BUILD_DIR)/obj -CFLAGS "-O2 -std=c++17 -I$(MODEL)" \
 	  $(SOURCES) $(CXX_SOURCES) > $(BUILD_DIR)/build.log 2>&1 || { tail -40 $(BUILD_DIR)/build.log; exit 1; }
 

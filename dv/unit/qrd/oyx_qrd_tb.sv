@@ -3,7 +3,9 @@
 module oyx_qrd_tb
   import oyx_pkg::*;
   import oyx_qr_pkg::*;
-(
+#(
+    parameter int unsigned Lanes = MaxN
+) (
     input  logic                           clk_i,
     input  logic                           rst_ni,
     input  logic                           clear_i,
@@ -110,7 +112,9 @@ module oyx_qrd_tb
   logic        fbuf_valid;
   fbuf_wr_t    fbuf_wr;
 
-  oyx_qrd u_qrd (
+  oyx_qrd #(
+      .Lanes(Lanes)
+  ) u_qrd (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),

@@ -27,6 +27,11 @@ constexpr uint64_t kWatchdog = 20000;
 constexpr double kBudget = 640.0;
 constexpr double kBusyTarget = 0.85;
 
+// Lanes of the build; a reduced build takes N up to its lane count
+int g_lanes = kMaxN;
+
+int max_layers(int m) { return std::min(m, g_lanes); }
+
 enum class Corner { kNone, kZeroColumn, kEqualColumns, kZeroNoise, kSingular, kWeakColumn, kHugeNoise };
 
 const char* corner_name(Corner c) {
@@ -531,7 +536,7 @@ class Bench {
   bool shape_sweep() {
     int count = 0;
     for (int m = 1; m <= 8; ++m) {
-      for (int n = 1; n <= m; ++n) {
+      for (int n = 1; n <= max_layers(m); ++n) {
         const int slot = take_slot();
         const int qm = pick_qm();
         add_pair({make_task(m, n, qm, Corner::kNone), make_task(m, n, qm, Corner::kNone)}, slot,
@@ -540,7 +545,7 @@ class Bench {
         count += 3;
       }
     }
-    std::printf("qrd: shape sweep, %d tasks of every shape 1x1 to 8x8\n", count);
+    std::printf("qrd: shape sweep, %d tasks of every shape 1x1 to 8x%d\n", count, g_lanes);
     return drain("shape sweep");
   }
 
@@ -550,6 +555,7 @@ class Bench {
                               Corner::kSingular,   Corner::kWeakColumn,   Corner::kHugeNoise};
     int count = 0;
     for (const auto& shape : shapes) {
+      if (shape[1] > g_lanes) continue;
       const int slot = take_slot();
       const int qm = pick_qm();
       for (Corner corner : corners) {
@@ -570,7 +576,7 @@ class Bench {
     row_gap_ = gaps[uniform(0, 2)];
     for (int job = 0; job < 24; ++job) {
       const int m = uniform(1, 8);
-      const int n = uniform(1, m);
+      const int n = uniform(1, max_layers(m));
       const int qm = pick_qm();
       const int slot = take_slot();
       const int tasks = uniform(1, 5);
@@ -594,7 +600,7 @@ class Bench {
     int count = 0;
     for (int job = 0; job < 8; ++job) {
       const int m = uniform(1, 8);
-      const int n = uniform(1, m);
+      const int n = uniform(1, max_layers(m));
       const int qm = pick_qm();
       const int slot = take_slot();
       const int tasks = uniform(1, 4);
@@ -615,8 +621,8 @@ class Bench {
   // Clear or reset with pairs in flight, then check the pairs that follow
   bool clear_in_flight(bool use_reset) {
     for (int i = 0; i < 6; ++i) {
-      add_pair({make_task(8, 8, 8, Corner::kNone), make_task(8, 8, 8, Corner::kNone)}, take_slot(),
-               false);
+      add_pair({make_task(8, g_lanes, 8, Corner::kNone), make_task(8, g_lanes, 8, Corner::kNone)},
+               take_slot(), false);
     }
     const int stop = uniform(200, 1500);
     for (int i = 0; i < stop && !failed_; ++i) step();
@@ -646,14 +652,14 @@ class Bench {
     }
     for (int i = 0; i < 4; ++i) {
       const int m = uniform(1, 8);
-      const int n = uniform(1, m);
+      const int n = uniform(1, max_layers(m));
       add_pair({make_task(m, n, 4, Corner::kNone), make_task(m, n, 4, Corner::kNone)}, take_slot(),
                false);
     }
     return drain(use_reset ? "pairs after reset" : "pairs after soft clear");
   }
 
-  // Back-to-back 8x8 pairs with rows and banks always ready
+  // Back-to-back pairs of the widest shape with rows and banks always ready
   bool throughput() {
     constexpr int kPairs = 32;
     constexpr int kSkip = 4;
@@ -661,7 +667,8 @@ class Bench {
     row_gap_ = 0.0;
     bank_release_delay_ = 1;
     for (int i = 0; i < kPairs; ++i) {
-      add_pair({make_task(8, 8, 8, Corner::kNone), make_task(8, 8, 8, Corner::kNone)}, 0, false);
+      add_pair({make_task(8, g_lanes, 8, Corner::kNone), make_task(8, g_lanes, 8, Corner::kNone)}, 0,
+               false);
     }
     done_cycles_.clear();
     busy_cycles_ = 0;
@@ -681,8 +688,10 @@ class Bench {
         static_cast<double>(kPairs - 2 * kSkip);
     const double busy = static_cast<double>(busy_cycles_) /
                         static_cast<double>(done_cycles_.back() - start);
-    std::printf("qrd: 8x8 cycles per pair %.1f against a budget of %.0f\n", per_pair, kBudget);
-    std::printf("qrd: 8x8 busy %.1f%% of the run from first row to last write\n", 100.0 * busy);
+    std::printf("qrd: 8x%d cycles per pair %.1f against a budget of %.0f\n", g_lanes, per_pair,
+                kBudget);
+    std::printf("qrd: 8x%d busy %.1f%% of the run from first row to last write\n", g_lanes,
+                100.0 * busy);
     if (per_pair > kBudget) {
       fail("8x8 pair over the cycle budget");
     }
@@ -704,10 +713,14 @@ int main(int argc, char** argv) {
     if (arg.rfind("--seed=", 0) == 0) {
       seeds.push_back(static_cast<uint32_t>(std::stoul(arg.substr(7))));
     }
+    if (arg.rfind("--lanes=", 0) == 0) {
+      g_lanes = std::stoi(arg.substr(8));
+    }
   }
   if (seeds.empty()) {
     seeds.push_back(1);
   }
+  std::printf("qrd: %d lanes\n", g_lanes);
   int failures = 0;
   for (uint32_t seed : seeds) {
     std::printf("qrd: seed %u\n", seed);
