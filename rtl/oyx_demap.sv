@@ -41,6 +41,8 @@ module oyx_demap
   localparam int unsigned PreW = SumW - LlrShift;
   localparam int unsigned SatCountW = 5;
   localparam int signed LlrMax = 127;
+  localparam int unsigned Stages = 5;
+  localparam int unsigned BufferDepth = Stages + 2;
 
   // Nearest levels of one bit for one bin of |z|, in units of 256 per bin
   typedef struct packed {
@@ -68,6 +70,12 @@ module oyx_demap
     logic                    singular;
     logic                    floored;
   } meta_t;
+
+  // Result of the datapath for one item
+  typedef struct packed {
+    logic [1:0][MaxQm-1:0][LlrW-1:0] llr;
+    logic [SatCountW-1:0]            sat_count;
+  } result_t;
 
   // Magnitude of the PAM level whose bits c1, c2, ... are bits 1 and up of
   // code, with the given number of bits per dimension
@@ -141,120 +149,121 @@ module oyx_demap
   // 1/A in units of 2^-11 for QPSK, 16-QAM, 64-QAM and 256-QAM
   localparam logic [Orders-1:0][ScaleW-1:0] ScaleKq = {16'd26703, 16'd13273, 16'd6476, 16'd2896};
 
-  // Input buffer
-  logic                                     in_valid;
-  logic                                     in_ready;
-  eq_item_t                                 in_item;
+  // Item fields held in the output buffer
+  logic                                     meta_ready;
+  logic                                     meta_valid;
+  meta_t                                    meta_in;
+  meta_t                                    meta_out;
 
-  // Pipeline
-  logic                                     advance;
-  logic        [          4:0]              valid_d;
-  logic        [          4:0]              valid_q;
-  meta_t       [          4:0]              meta_d;
-  meta_t       [          4:0]              meta_q;
-  logic                                     out_valid_d;
-  logic                                     out_valid_q;
-  llr_item_t                                out_d;
-  llr_item_t                                out_q;
+  // Results in item order
+  logic                                     result_valid;
+  logic                                     result_ready;
+  result_t                                  result_in;
+  result_t                                  result_out;
+  logic                                     pop;
+
+  // Pipeline valid bits
+  logic                                     take;
+  logic        [   Stages-1:0]              valid_d;
+  logic        [   Stages-1:0]              valid_q;
 
   // Stage 1: scaled symbol
-  logic signed [    ProdW-1:0]              prod_d      [Layers][Dims];
-  logic signed [    ProdW-1:0]              prod_q      [Layers][Dims];
+  logic signed [    ProdW-1:0]              prod_d       [Layers][Dims];
+  logic signed [    ProdW-1:0]              prod_q       [Layers][Dims];
   logic        [          1:0][WeightW-1:0] weight1_d;
   logic        [          1:0][WeightW-1:0] weight1_q;
   logic        [   OrderW-1:0]              order_d;
   logic        [   OrderW-1:0]              order_q;
+  logic                                     symbol_q;
+  logic                                     two_layers_q;
 
   // Stage 2: distance terms per bit
-  logic signed [    DiffW-1:0]              diff_d      [Layers][Dims] [DimBits];
-  logic signed [    DiffW-1:0]              diff_q      [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span2_d     [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span2_q     [Layers][Dims] [DimBits];
+  logic signed [    DiffW-1:0]              diff_d       [Layers][Dims] [DimBits];
+  logic signed [    DiffW-1:0]              diff_q       [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span2_d      [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span2_q      [Layers][Dims] [DimBits];
   logic        [          1:0][WeightW-1:0] weight2_q;
 
   // Stage 3: partial products of the weighted terms
-  logic signed [ PartLowW-1:0]              part_low_d  [Layers][Dims] [DimBits];
-  logic signed [ PartLowW-1:0]              part_low_q  [Layers][Dims] [DimBits];
-  logic signed [PartHighW-1:0]              part_high_d [Layers][Dims] [DimBits];
-  logic signed [PartHighW-1:0]              part_high_q [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span3_q     [Layers][Dims] [DimBits];
+  logic signed [ PartLowW-1:0]              part_low_d   [Layers][Dims] [DimBits];
+  logic signed [ PartLowW-1:0]              part_low_q   [Layers][Dims] [DimBits];
+  logic signed [PartHighW-1:0]              part_high_d  [Layers][Dims] [DimBits];
+  logic signed [PartHighW-1:0]              part_high_q  [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span3_q      [Layers][Dims] [DimBits];
 
   // Stage 4: weighted terms
-  logic signed [   WProdW-1:0]              wprod_d     [Layers][Dims] [DimBits];
-  logic signed [   WProdW-1:0]              wprod_q     [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span4_q     [Layers][Dims] [DimBits];
+  logic signed [   WProdW-1:0]              wprod_d      [Layers][Dims] [DimBits];
+  logic signed [   WProdW-1:0]              wprod_q      [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]              span4_q      [Layers][Dims] [DimBits];
 
   // Stage 5: clamped LLRs
-  logic        [     LlrW-1:0]              llr_d       [Layers][Dims] [DimBits];
-  logic        [     LlrW-1:0]              llr_q       [Layers][Dims] [DimBits];
-  logic                                     sat_d       [Layers][Dims] [DimBits];
-  logic                                     sat_q       [Layers][Dims] [DimBits];
+  logic        [     LlrW-1:0]              llr_d        [Layers][Dims] [DimBits];
+  logic        [     LlrW-1:0]              llr_q        [Layers][Dims] [DimBits];
+  logic                                     sat_d        [Layers][Dims] [DimBits];
+  logic                                     sat_q        [Layers][Dims] [DimBits];
+
+  // Reserve an output entry for every item taken, because the pipeline never
+  // stalls. An entry is held for Stages + 1 cycles at full rate and the free
+  // count is seen one cycle late, so BufferDepth is Stages + 2.
+  assign meta_in = '{
+          kind: item_i.kind,
+          slot: item_i.slot,
+          eoj: item_i.eoj,
+          blk_last: item_i.blk_last,
+          re_last: item_i.re_last,
+          prb: item_i.prb,
+          sym: item_i.sym,
+          occ: item_i.occ,
+          re: item_i.re,
+          lpair: item_i.lpair,
+          two_layers: item_i.two_layers,
+          report: item_i.report,
+          singular: item_i.singular,
+          floored: item_i.floored
+      };
 
   oyx_fifo #(
-      .T    (eq_item_t),
-      .Depth(2)
-  ) u_in_fifo (
+      .T    (meta_t),
+      .Depth(BufferDepth)
+  ) u_meta_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
       .in_valid_i (item_valid_i),
-      .in_ready_o (in_ready),
-      .in_data_i  (item_i),
-      .out_valid_o(in_valid),
-      .out_ready_i(advance),
-      .out_data_o (in_item),
+      .in_ready_o (meta_ready),
+      .in_data_i  (meta_in),
+      .out_valid_o(meta_valid),
+      .out_ready_i(pop),
+      .out_data_o (meta_out),
       /* verilator lint_off PINCONNECTEMPTY */
       // The fill level is not needed here
       .level_o    ()
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign item_ready_o = in_ready;
-  assign advance = !out_valid_q || llr_ready_i;
+  assign item_ready_o = meta_ready;
+  assign take = item_valid_i && meta_ready;
 
-  // Advance the valid bits and the pass-through fields
-  always_comb begin
-    valid_d     = valid_q;
-    meta_d      = meta_q;
-    out_valid_d = out_valid_q;
+  // Advance the valid bits
+  assign valid_d = clear_i ? '0 : {valid_q[Stages-2:0], take};
 
-    if (advance) begin
-      valid_d              = {valid_q[3:0], in_valid};
-
-      meta_d[0].kind       = in_item.kind;
-      meta_d[0].slot       = in_item.slot;
-      meta_d[0].eoj        = in_item.eoj;
-      meta_d[0].blk_last   = in_item.blk_last;
-      meta_d[0].re_last    = in_item.re_last;
-      meta_d[0].prb        = in_item.prb;
-      meta_d[0].sym        = in_item.sym;
-      meta_d[0].occ        = in_item.occ;
-      meta_d[0].re         = in_item.re;
-      meta_d[0].lpair      = in_item.lpair;
-      meta_d[0].two_layers = in_item.two_layers;
-      meta_d[0].report     = in_item.report;
-      meta_d[0].singular   = in_item.singular;
-      meta_d[0].floored    = in_item.floored;
-      meta_d[4:1]          = meta_q[3:0];
-
-      out_valid_d          = valid_q[4];
-    end
-
-    if (clear_i) begin
-      valid_d     = '0;
-      out_valid_d = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= valid_d;
     end
   end
 
   // Scale the symbol to units of 2^-8 A
   always_comb begin
     logic [ScaleW-1:0] scale;
-    order_d   = OrderW'(ctx_i[in_item.slot].qm[DimW-1:1] - 1'b1);
+    order_d   = OrderW'(ctx_i[item_i.slot].qm[DimW-1:1] - 1'b1);
     scale     = ScaleKq[order_d];
-    weight1_d = in_item.weight;
+    weight1_d = item_i.weight;
     for (int j = 0; j < Layers; j++) begin
-      prod_d[j][0] = in_item.x[j].re * $signed(scale);
-      prod_d[j][1] = in_item.x[j].im * $signed(scale);
+      prod_d[j][0] = item_i.x[j].re * $signed(scale);
+      prod_d[j][1] = item_i.x[j].im * $signed(scale);
     end
   end
 
@@ -292,8 +301,7 @@ module oyx_demap
             sum = ~folded[DiffW-1:0] + level + DiffW'(!neg);
           end
 
-          enable = valid_q[0] && (meta_q[0].kind == ITEM_SYMBOL) && (i <= 32'(order_q))
-                && (j == 0 || meta_q[0].two_layers);
+          enable = symbol_q && (i <= 32'(order_q)) && (j == 0 || two_layers_q);
           diff_d[j][d][i] = enable ? sum : '0;
           span2_d[j][d][i] = rule.span;
         end
@@ -353,68 +361,80 @@ module oyx_demap
   // Order the LLRs as b(0), b(1), ... and count saturations
   always_comb begin
     logic [SatCountW-1:0] count;
-    out_d = out_q;
-    count = '0;
-    if (advance) begin
-      out_d            = '0;
-      out_d.kind       = meta_q[4].kind;
-      out_d.slot       = meta_q[4].slot;
-      out_d.eoj        = meta_q[4].eoj;
-      out_d.blk_last   = meta_q[4].blk_last;
-      out_d.re_last    = meta_q[4].re_last;
-      out_d.prb        = meta_q[4].prb;
-      out_d.sym        = meta_q[4].sym;
-      out_d.occ        = meta_q[4].occ;
-      out_d.re         = meta_q[4].re;
-      out_d.lpair      = meta_q[4].lpair;
-      out_d.two_layers = meta_q[4].two_layers;
-      out_d.report     = meta_q[4].report;
-      out_d.singular   = meta_q[4].singular;
-      out_d.floored    = meta_q[4].floored;
-      for (int j = 0; j < Layers; j++) begin
-        for (int i = 0; i < DimBits; i++) begin
-          for (int d = 0; d < Dims; d++) begin
-            out_d.llr[j][2*i+d] = llr_q[j][d][i];
-            count = count + SatCountW'(sat_q[j][d][i]);
-          end
+    result_in = '0;
+    count     = '0;
+    for (int j = 0; j < Layers; j++) begin
+      for (int i = 0; i < DimBits; i++) begin
+        for (int d = 0; d < Dims; d++) begin
+          result_in.llr[j][2*i+d] = llr_q[j][d][i];
+          count = count + SatCountW'(sat_q[j][d][i]);
         end
       end
-      out_d.sat_count = count;
     end
+    result_in.sat_count = count;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      valid_q     <= '0;
-      out_valid_q <= 1'b0;
-    end else begin
-      valid_q     <= valid_d;
-      out_valid_q <= out_valid_d;
-    end
-  end
-
+  // Load every stage each cycle, its valid bit tells whether it holds an item
   always_ff @(posedge clk_i) begin
-    meta_q <= meta_d;
-    out_q  <= out_d;
-    if (advance) begin
-      prod_q      <= prod_d;
-      weight1_q   <= weight1_d;
-      order_q     <= order_d;
-      diff_q      <= diff_d;
-      span2_q     <= span2_d;
-      weight2_q   <= weight1_q;
-      part_low_q  <= part_low_d;
-      part_high_q <= part_high_d;
-      span3_q     <= span2_q;
-      wprod_q     <= wprod_d;
-      span4_q     <= span3_q;
-      llr_q       <= llr_d;
-      sat_q       <= sat_d;
-    end
+    prod_q       <= prod_d;
+    weight1_q    <= weight1_d;
+    order_q      <= order_d;
+    symbol_q     <= (item_i.kind == ITEM_SYMBOL);
+    two_layers_q <= item_i.two_layers;
+    diff_q       <= diff_d;
+    span2_q      <= span2_d;
+    weight2_q    <= weight1_q;
+    part_low_q   <= part_low_d;
+    part_high_q  <= part_high_d;
+    span3_q      <= span2_q;
+    wprod_q      <= wprod_d;
+    span4_q      <= span3_q;
+    llr_q        <= llr_d;
+    sat_q        <= sat_d;
   end
 
-  assign llr_valid_o = out_valid_q;
-  assign llr_o       = out_q;
+  oyx_fifo #(
+      .T    (result_t),
+      .Depth(BufferDepth)
+  ) u_result_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (valid_q[Stages-1]),
+      .in_ready_o (result_ready),
+      .in_data_i  (result_in),
+      .out_valid_o(result_valid),
+      .out_ready_i(pop),
+      .out_data_o (result_out),
+      /* verilator lint_off PINCONNECTEMPTY */
+      // The fill level is not needed here
+      .level_o    ()
+      /* verilator lint_on PINCONNECTEMPTY */
+  );
+
+  // Join the item fields with their result
+  assign pop         = result_valid && llr_ready_i;
+  assign llr_valid_o = result_valid;
+
+  always_comb begin
+    llr_o            = '0;
+    llr_o.kind       = meta_out.kind;
+    llr_o.slot       = meta_out.slot;
+    llr_o.eoj        = meta_out.eoj;
+    llr_o.blk_last   = meta_out.blk_last;
+    llr_o.re_last    = meta_out.re_last;
+    llr_o.prb        = meta_out.prb;
+    llr_o.sym        = meta_out.sym;
+    llr_o.occ        = meta_out.occ;
+    llr_o.re         = meta_out.re;
+    llr_o.lpair      = meta_out.lpair;
+    llr_o.two_layers = meta_out.two_layers;
+    llr_o.report     = meta_out.report;
+    llr_o.singular   = meta_out.singular;
+    llr_o.floored    = meta_out.floored;
+    llr_o.llr        = result_out.llr;
+    llr_o.sat_count  = result_out.sat_count;
+  end
 
   // Handshake checks, relaxed by a clear
   logic item_stalled;
@@ -425,6 +445,10 @@ module oyx_demap
 
   `OYX_ASSERT(ItemHeld, item_stalled |=> clear_i || (item_valid_i && $stable(item_i)))
   `OYX_ASSERT(LlrHeld, llr_stalled |=> clear_i || (llr_valid_o && $stable(llr_o)))
-  `OYX_ASSERT(QmValid, in_valid |-> (ctx_i[in_item.slot].qm inside {4'd2, 4'd4, 4'd6, 4'd8}))
+  `OYX_ASSERT(QmValid, take |-> (ctx_i[item_i.slot].qm inside {4'd2, 4'd4, 4'd6, 4'd8}))
+
+  // Buffer space checks
+  `OYX_ASSERT(ResultFifoNoOverflow, valid_q[Stages-1] |-> result_ready)
+  `OYX_ASSERT(ResultHasItem, result_valid |-> meta_valid)
 
 endmodule
