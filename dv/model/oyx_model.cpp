@@ -301,6 +301,8 @@ std::vector<LayerOut> filt(int m, int n, int qm, const QrOut& qr, const AugOut& 
     const i128 sinr8 = std::min<i128>(std::max<i128>(rnd(y1, 14 - t1) - 256, 0), (1 << 24) - 1);
     layer.sinr8 = static_cast<uint32_t>(sinr8);
     note("sinr8", sinr8);
+    const i128 sinr_u = 2 * y1 - (static_cast<i128>(1) << (23 - t1));
+    note("U", sinr_u);
 
     // Unbiasing gain
     const i128 rest = (static_cast<i128>(1) << 24) - mse;
@@ -309,13 +311,30 @@ std::vector<LayerOut> filt(int m, int n, int qm, const QrOut& qr, const AugOut& 
     const i128 y2 = recip(static_cast<uint32_t>(rest_norm));
     note("t2", t2);
 
-    // Report and weight
+    // Report
     layer.report = static_cast<uint32_t>(std::min<i128>(rnd(sinr8, 4), 65535));
-    static const int kCq[5] = {131072, 26214, 6242, 1542, 0};
+
+    // Weight mantissa and exponent
+    static const int kCq[5] = {8388608, 1677722, 399458, 98690, 0};
     const int cq = kCq[std::min(std::max(qm / 2 - 1, 0), 4)];
-    layer.weight =
-        static_cast<uint32_t>(std::min<i128>(rnd(sinr8 * cq, 16), (1 << 18) - 1));
-    note("weight", layer.weight);
+    const i128 pw = sinr_u * cq;
+    const int lw = bitlen(static_cast<u128>(pw));
+    const int we0 = lw + t1 - 28;
+    note("Pw", pw);
+    note("we0", we0);
+    if (pw == 0 || we0 < 1) {
+      layer.wm = 0;
+      layer.we = 0;
+    } else if (we0 > 31) {
+      layer.wm = (1u << 16) - 1;
+      layer.we = 31;
+    } else {
+      layer.wm = static_cast<uint32_t>(scale_floor(static_cast<u128>(pw), 16 - lw));
+      layer.we = we0;
+    }
+    layer.weight = weight_field(layer.wm, layer.we);
+    note("wm", layer.wm);
+    note("we", layer.we);
 
     // Gain mantissa
     const i128 pg = y2 * aug.ys;
@@ -402,7 +421,14 @@ int pam_level(int bits_per_dim, unsigned c) {
 
 }  // namespace
 
-void demap(int qm, Cplx x, uint32_t weight, int8_t* llr_out, int* sat_count) {
+uint32_t weight_field(uint32_t wm, int we) {
+  if (wm == 0) {
+    return 0;
+  }
+  return (static_cast<uint32_t>(we) << 15) + (wm - (1u << 15));
+}
+
+void demap(int qm, Cplx x, uint32_t wm, int we, int8_t* llr_out, int* sat_count) {
   const int per_dim = qm / 2;
   const int64_t kq = demap_scale(qm);
   const i128 z[2] = {rnd(static_cast<i128>(x.re) * kq, 11), rnd(static_cast<i128>(x.im) * kq, 11)};
@@ -427,7 +453,7 @@ void demap(int qm, Cplx x, uint32_t weight, int8_t* llr_out, int* sat_count) {
     note("t", t);
 
     // Scale and clamp
-    const i128 llr = rnd(static_cast<i128>(weight) * t, 24);
+    const i128 llr = rnd(static_cast<i128>(wm) * t, 49 - we);
     note("llr", llr);
     if (llr > 127 || llr < -127) {
       if (sat_count != nullptr) {
@@ -602,7 +628,7 @@ Record run_job(const uint32_t desc[16], MemIf& mem) {
           const Cplx x = equalize(d.m, layer, y);
           int8_t llr[8];
           int sat_bits = 0;
-          demap(d.qm, x, layer.weight, llr, &sat_bits);
+          demap(d.qm, x, layer.wm, layer.we, llr, &sat_bits);
           sat_count += static_cast<uint32_t>(sat_bits);
           const uint32_t base = llr_addr + static_cast<uint32_t>((re * d.n + k) * d.qm);
           for (int b = 0; b < d.qm; ++b) {

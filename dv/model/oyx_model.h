@@ -66,6 +66,8 @@ struct LayerOut {
   bool dead;
   std::vector<Cplx> g;
   int x;
+  uint32_t wm;
+  int we;
   uint32_t weight;
   uint32_t report;
   uint32_t mse;
@@ -76,7 +78,10 @@ std::vector<LayerOut> filt(int m, int n, int qm, const QrOut& qr, const AugOut& 
 
 // Equalizer and demapper
 Cplx equalize(int m, const LayerOut& layer, const std::vector<Cplx>& y);
-void demap(int qm, Cplx x, uint32_t weight, int8_t* llr_out, int* sat_count);
+void demap(int qm, Cplx x, uint32_t wm, int we, int8_t* llr_out, int* sat_count);
+
+// Weight field of the filter store: we in bits 19:15, wm without its leading one below
+uint32_t weight_field(uint32_t wm, int we);
 
 // One task from H and noise to filter rows
 struct TaskOut {

@@ -110,7 +110,8 @@ int oyx_c_task(int m, int n, int qm, const int16_t* h, uint32_t s2, int num_re, 
       const oyx::Cplx x = oyx::equalize(m, task.layers[k], ym);
       x_out[2 * (re * n + k)] = static_cast<int16_t>(x.re);
       x_out[2 * (re * n + k) + 1] = static_cast<int16_t>(x.im);
-      oyx::demap(qm, x, task.layers[k].weight, llr_out + (re * n + k) * qm, &sat_count);
+      oyx::demap(qm, x, task.layers[k].wm, task.layers[k].we, llr_out + (re * n + k) * qm,
+                 &sat_count);
     }
   }
 

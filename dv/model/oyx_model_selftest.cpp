@@ -256,7 +256,7 @@ void test_demap() {
       const oyx::Cplx x{li * amplitude[index], lq * amplitude[index]};
       int8_t llr[8];
       int sat = 0;
-      oyx::demap(qm, x, 1u << 12, llr, &sat);
+      oyx::demap(qm, x, 1u << 15, 22, llr, &sat);
       for (int b = 0; b < qm; ++b) {
         const bool bit = ((code >> b) & 1) != 0;
         if ((bit && llr[b] >= 0) || (!bit && llr[b] <= 0)) {
@@ -270,13 +270,18 @@ void test_demap() {
   // QPSK at x = +A with SINR 1: 4 (d1 - d0) A^2 = 4 * 2 in natural units
   int8_t llr[2];
   int sat = 0;
-  oyx::demap(2, oyx::Cplx{181, -181}, 512, llr, &sat);
+  oyx::demap(2, oyx::Cplx{181, -181}, 1u << 15, 19, llr, &sat);
   const bool ok = llr[0] == 8 && llr[1] == -8 && sat == 0;
   check(ok, "QPSK LLR at SINR 1, expect +8 and -8", llr[0], 8);
 
   sat = 0;
-  oyx::demap(2, oyx::Cplx{32767, 32767}, (1u << 18) - 1, llr, &sat);
+  oyx::demap(2, oyx::Cplx{32767, 32767}, (1u << 16) - 1, 31, llr, &sat);
   check(sat == 2 && llr[0] == 127, "saturated LLRs counted", sat, 2);
+
+  // Stored weight field
+  const uint32_t top = oyx::weight_field((1u << 16) - 1, 31);
+  check(oyx::weight_field(0, 0) == 0 && top == (31u << 15 | 0x7FFFu), "weight field encoding",
+        static_cast<int>(top), static_cast<int>(31u << 15 | 0x7FFFu));
 }
 
 // Memory for job tests, unwritten bytes hold a hash of their address
@@ -454,7 +459,8 @@ void test_layout() {
         }
         for (int k = 0; k < n; ++k) {
           int8_t llr[8];
-          oyx::demap(qm, oyx::equalize(m, task.layers[k], y), task.layers[k].weight, llr, nullptr);
+          const oyx::LayerOut& layer = task.layers[k];
+          oyx::demap(qm, oyx::equalize(m, layer, y), layer.wm, layer.we, llr, nullptr);
           for (int b = 0; b < qm; ++b) {
             const uint32_t a = 0x400000u + sym * 0x2000u + p * 0x100u + re * n * qm + k * qm + b;
             wrong += static_cast<int8_t>(mem.data[a]) != llr[b] ? 1 : 0;
