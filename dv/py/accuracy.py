@@ -21,6 +21,10 @@ QMS = [2, 4, 6, 8]
 RE_PER_CHANNEL = 24
 
 SINR_BANDS = [(-np.inf, -10.0), (-10.0, 0.0), (0.0, 30.0), (30.0, np.inf)]
+ZERO_BANDS = [(-np.inf, 0.0), (0.0, 10.0), (10.0, 20.0), (20.0, 30.0), (30.0, np.inf)]
+
+# One LLR unit is 1/4 of the natural-log ratio
+LLR_UNITS = 4.0
 
 TARGET_ERROR_DB = -40.0
 TARGET_SIGN_AGREEMENT = 0.999
@@ -38,6 +42,16 @@ def channel_list(count, seed, spread_count):
         yield index, reference.make_task(
             rng, m, n, qm, snr_db, RE_PER_CHANNEL, rho_rx, rho_tx, spread
         )
+
+
+def band_name(band):
+    low = "" if np.isinf(band[0]) else f"{band[0]:.0f}"
+    high = "" if np.isinf(band[1]) else f"{band[1]:.0f}"
+    if not low:
+        return f"below {high} dB"
+    if not high:
+        return f"{low} dB and above"
+    return f"{low} to {high} dB"
 
 
 def check_constellations():
@@ -99,6 +113,10 @@ def main():
     by_shape = {}
     by_spread = {}
     by_sinr = {band: [] for band in SINR_BANDS}
+    # Zero LLRs whose float value rounds to nonzero: [qm][band] -> counts
+    zeros = {qm: {band: {"ge1": 0, "bits_ge1": 0, "half": 0, "bits_half": 0}
+                  for band in ZERO_BANDS} for qm in QMS}
+    zero_misses = []
     worst_float = 0.0
     saturated_x = 0
 
@@ -137,6 +155,21 @@ def main():
         sign_agree += int(np.sum(agree))
         for pos in zip(*np.nonzero(used & ~agree)):
             sign_misses.append((abs(llr_ref[pos]), index, pos, llr_ref[pos], llr_model[pos]))
+
+        # Zero outputs against the float LLR in output units, before the clamp
+        size = np.abs(llr_ref) * LLR_UNITS
+        zero = llr_model == 0
+        for pos in zip(*np.nonzero(zero & (size >= 1.0))):
+            zero_misses.append((size[pos], index, pos, layer_db[pos[1]], task["qm"]))
+        for band in ZERO_BANDS:
+            chosen = ((layer_db >= band[0]) & (layer_db < band[1]))[None, :, None]
+            ge1 = chosen & (size >= 1.0)
+            half = chosen & (size >= 0.5) & (size < 1.0)
+            entry = zeros[task["qm"]][band]
+            entry["ge1"] += int(np.sum(zero & ge1))
+            entry["bits_ge1"] += int(np.sum(ge1))
+            entry["half"] += int(np.sum(zero & half))
+            entry["bits_half"] += int(np.sum(half))
         miss, count = check_py3gpp_soft(task, x_ref, llr_ref)
         soft_misses += miss
         soft_used += count
@@ -207,6 +240,27 @@ def main():
         print(f"    channel {index} layer {k}: float {ref_db:.2f} dB, reported {got_db:.2f} dB")
     if not ok_c:
         misses.append("(c) SINR")
+
+    # Zero LLRs
+    lost = sum(zeros[qm][band]["ge1"] for qm in QMS for band in ZERO_BANDS)
+    print(f"(d) LLRs output as zero whose float LLR is at least 1 unit: {lost}, target 0: "
+          f"{'pass' if lost == 0 else 'MISS'}")
+    print("    zero outputs / bits, by float layer SINR; float |LLR| >= 1 unit, then 0.5 to 1 "
+          "unit (information)")
+    header = "".join(f"{band_name(band):>22}" for band in ZERO_BANDS)
+    print(f"    {'':<8}{header}")
+    for qm in QMS:
+        ge1 = "".join(f"{zeros[qm][band]['ge1']:>10} / {zeros[qm][band]['bits_ge1']:<9}"
+                      for band in ZERO_BANDS)
+        half = "".join(f"{zeros[qm][band]['half']:>10} / {zeros[qm][band]['bits_half']:<9}"
+                       for band in ZERO_BANDS)
+        print(f"    {reference.MOD_NAMES[qm]:<8}{ge1}   >= 1")
+        print(f"    {'':<8}{half}   0.5 to 1")
+    for size, index, pos, sinr_db, qm in sorted(zero_misses, key=lambda item: -item[0])[:5]:
+        print(f"    channel {index} RE {pos[0]} layer {pos[1]} bit {pos[2]}: {reference.MOD_NAMES[qm]}, "
+              f"float SINR {sinr_db:.1f} dB, float |LLR| {size:.2f} units, model 0")
+    if lost:
+        misses.append("(d) zero LLRs")
 
     if misses:
         print("accuracy: MISS on " + ", ".join(misses))

@@ -13,6 +13,14 @@ MSE_BOUND = 1e-3
 ERROR_BOUND_DB = -40.0
 X_LIMIT = 128.0
 
+# Known corner figures: worst layer x error of a task, in dB of Es, and its bound
+KNOWN_FIGURES = [
+    ("two equal columns at small noise", "equal_columns_4x4_noise1", -9.1),
+    ("column below the smallest scaling shift at zero noise",
+     "column_below_smallest_shift_noise0", -14.5),
+]
+FIGURE_TOLERANCE_DB = 0.5
+
 
 def read_cases(path):
     """Tasks of corner_tasks.txt as dictionaries."""
@@ -43,7 +51,8 @@ def floored_noise(h, s2):
 
 
 def compare_layers(task, out):
-    """Per-layer comparison; returns pass and the layers whose x error is above the bound."""
+    """Per-layer comparison; returns pass, the layers whose x error is above the bound and the
+    worst x error in dB."""
     h, y = task["h"], task["y"]
     sigma2 = floored_noise(h, task["s2"])
     hh = h.conj().T
@@ -58,12 +67,15 @@ def compare_layers(task, out):
 
     ok = True
     loose = []
+    worst = -np.inf
     for k in range(h.shape[1]):
         err = np.mean(np.abs(x_model[:, k] - x_ref[:, k]) ** 2) if d[k] > 1e-9 else 0.0
         err_db = 10 * np.log10(err) if err > 0 else -np.inf
         inside = np.all(np.abs(x_ref[:, k].real) < X_LIMIT) and np.all(np.abs(x_ref[:, k].imag) < X_LIMIT)
         layer_ok = abs(mse_model[k] - mse_ref[k]) <= MSE_BOUND
         note = "" if inside else " (float x beyond the range of x)"
+        if d[k] > 1e-9 and inside:
+            worst = max(worst, err_db)
         if d[k] > 1e-9 and inside and err_db > ERROR_BOUND_DB:
             note = f" (x error above {ERROR_BOUND_DB:.0f} dB)"
             loose.append(f"{task['name']}, layer {k}: {err_db:.1f} dB")
@@ -71,13 +83,14 @@ def compare_layers(task, out):
               f"{out['report'][k] / 16:.2f} float SINR {sinr_db[k]:.2f} dB, exponent "
               f"{out['exponent'][k]}, x error {err_db:.1f} dB{note}  {'pass' if layer_ok else 'FAIL'}")
         ok = ok and layer_ok
-    return ok, loose
+    return ok, loose, worst
 
 
 def main():
     print(f"corners: model against float MMSE at the floored noise, cases from {CASES.name}")
     failures = 0
     loose = []
+    worst_by_task = {}
     for task in read_cases(CASES):
         h = task["h"]
         out = oyx_model.run_task(h, task["s2"], task["qm"], task["y"])
@@ -89,9 +102,10 @@ def main():
             print(f"  every LLR and report zero: {quiet}")
             ok = ok and quiet
         else:
-            layers_ok, layer_loose = compare_layers(task, out)
+            layers_ok, layer_loose, worst = compare_layers(task, out)
             ok = ok and layers_ok
             loose += layer_loose
+            worst_by_task[task["name"]] = worst
         print(f"  {'pass' if ok else 'FAIL'}")
         failures += 0 if ok else 1
 
@@ -100,7 +114,21 @@ def main():
     for line in loose:
         print(f"  {line}")
     print(f"corners: {failures} failed on flags, MSE (bound {MSE_BOUND}) or singular output")
-    return 1 if failures else 0
+
+    # Known figures must not get worse
+    worse = 0
+    for label, name, figure in KNOWN_FIGURES:
+        bound = figure + FIGURE_TOLERANCE_DB
+        if name not in worst_by_task:
+            print(f"corners: FAIL, {label}: task {name} is missing or singular")
+            worse += 1
+            continue
+        got = worst_by_task[name]
+        ok = got <= bound
+        print(f"corners: {label} ({name}), worst x error {got:.1f} dB, known {figure:.1f} dB, "
+              f"bound {bound:.1f} dB: {'pass' if ok else 'FAIL, worse than known'}")
+        worse += 0 if ok else 1
+    return 1 if failures or worse else 0
 
 
 if __name__ == "__main__":
