@@ -139,13 +139,25 @@ For each layer k from 0 to N-1:
    sends its two reciprocal requests, with the dummy input 2^23.
 3. t1 is the integer for which max(mse, 1) 2^t1 lies in [2^23, 2^24), and
    Y1 = RECIP(max(mse, 1) 2^t1). sinr8 = min(max(rnd(Y1, 14 - t1) - 256, 0), 2^24 - 1)
-   is the SINR 1/mse - 1 in units of 2^-8.
+   is the SINR 1/mse - 1 in units of 2^-8. U = 2 Y1 - 2^(23 - t1) is the same
+   SINR in units of 2^(t1 - 23), before any rounding. U is never negative,
+   because Y1 is at least 2^22.
 4. t2 is the integer for which (2^24 - mse) 2^t2 lies in [2^23, 2^24), and
    Y2 = RECIP((2^24 - mse) 2^t2). The unbiasing gain is g = Y2 2^(t2-22).
 5. report = min(rnd(sinr8, 4), 65535), the SINR in units of 1/16.
-6. weight = min(rnd(sinr8 CQ, 16), 2^18 - 1), with CQ = 131072, 26214, 6242
-   and 1542 for QM = 2, 4, 6 and 8. This is 4 SINR A^2 in units of 2^-8,
-   where A^2 is 1/2, 1/10, 1/42 and 1/170.
+6. Pw = U CQ, with CQ = 8388608, 1677722, 399458 and 98690 for QM = 2, 4, 6
+   and 8, that is 4 A^2 in units of 2^-22, where A^2 is 1/2, 1/10, 1/42 and
+   1/170. The weight is a mantissa wm and an exponent we, and wm 2^(we - 33)
+   approximates 4 SINR A^2. With Lw = bitlen(Pw) and we0 = Lw + t1 - 28:
+
+   - if Pw = 0 or we0 < 1, then wm = 0 and we = 0,
+   - if we0 > 31, then wm = 2^16 - 1 and we = 31,
+   - otherwise wm = floor(Pw 2^(16 - Lw)), which lies in [2^15, 2^16), and
+     we = we0.
+
+   A weight below 2^-17 gives a zero LLR for every t that the demapper can
+   see, and a weight of 2^13 or more saturates every LLR with t not 0, so the
+   two limits of we change no LLR.
 7. Pg = Y2 ys, Lg = bitlen(Pg), gm = floor(Pg 2^(24-Lg)).
 8. S[m] = sum over n of Q[M+k][n] conj(Q[m][n]) for m from 0 to M-1.
 9. mx = max over m of the larger of abs(Re S[m]) and abs(Im S[m]). If mx = 0 the
@@ -186,7 +198,7 @@ b(1), b(3), b(5), b(7), as c0 to c3 in this order, with the level of TS
    for QM = 2, 4, 6 and 8 (1/A in units of 2^-11). z is in units of 2^-8 A.
 2. For each bit, d0 and d1 are the minimum of (z - 256 l)^2 over the levels
    l whose bit is 0 and 1, and t = d1 - d0.
-3. The LLR is sat(rnd(weight t, 24)) clamped to -127 to 127. It is counted as
+3. The LLR is rnd(wm t, 49 - we), clamped to -127 to 127. It is counted as
    saturated when the value before the clamp lies outside that range.
 
 A positive LLR favours bit 0. One LLR unit is 1/4 of the natural-log
@@ -264,7 +276,9 @@ oyx_fbuf holds both banks in one 16 x 512 register file of eight
 fakeregfile_64x64. Word bank 8 + task 4 + layer / 2 holds two filter rows,
 the even layer in bits 255:0 and the odd layer in bits 511:256, so a row
 write touches four of the eight macros. Row exponents, weights, reports and
-the task flags are kept in flops.
+the task flags are kept in flops. A weight is kept in 20 bits, with we in bits
+19:15 and wm without its leading one in bits 14:0, so a zero weight is
+stored as 0.
 
 oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
 block's credits after its last read. For each pair it first sends the
@@ -276,12 +290,22 @@ ceil(N/2) cycles, so an 8 x 8 PRB of 12 symbols takes 576 cycles of MAC work
 and 585 cycles with its report items and the gap between pairs. A killed
 pair reads no IQ and sends its items without MAC work.
 
-oyx_demap takes one item per cycle through five stages: the scaled symbol
-z, the distance term of every bit, the weighted terms as two partial
-products and then their sum, and the rounded and clamped LLRs in NR bit
-order with their saturation count. The nearest levels of each bit are found
+oyx_demap takes one item per cycle through six stages: the scaled symbol z,
+the distance term of every bit, the two partial products of wm and the term,
+their sum, the product with the level distance, and the shift by the weight
+exponent with rounding and clamp. The nearest levels of each bit are found
 by table from the bin of abs(z), because every decision threshold lies on a
-multiple of the level spacing.
+multiple of the level spacing. Because t is always a multiple of 1024, the
+datapath works on t / 1024 and shifts by 39 - we.
+
+The demapper pipeline never stalls, and llr_ready_i reaches only its output
+buffer. An item is taken only when the buffer has a free entry, which is
+reserved for it at once. Its pass-through fields wait in the entry while the
+stages compute its LLRs, and the LLRs with their saturation count join them
+in item order. An entry is held from the cycle after the item is taken to the
+cycle in which pack takes it, so the buffer has eight entries (the six
+stages plus two) and the demapper keeps up with one item per cycle while
+llr_ready_i is high. item_ready_o is the not-full flag of the buffer.
 
 Augmented matrix unit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -444,7 +468,8 @@ then M stream beats with their row index. The products cannot be stalled.
      - Two requests per layer in slot order, tagged with the slot and the
        request; a dead layer sends 2^23 twice
    * - Responses
-     - sinr8, report and weight, or Pg, Lg and gm, on one shared multiplier
+     - sinr8, U, report and weight, or Pg, Lg and gm, on one shared multiplier
+       whose product is normalized once for both wm and gm
    * - Row
      - One entry per cycle: rnd(S[m], sh), the gain product and sat_16
 
@@ -587,15 +612,18 @@ run at 0 to 30 dB and 16 rms, the one that reaches the widest exponents.
    * - row exponent X
      - signed 8
      - -22 to -4 (all runs)
-   * - weight
-     - unsigned 18, 8 fraction bits
-     - 0 to 262,143 (saturates at high SINR)
+   * - weight mantissa wm
+     - unsigned 16, leading one not stored
+     - 32,775 to 65,535
+   * - weight exponent we
+     - 0 to 31, 0 for a zero weight
+     - 4 to 31 (limited at high SINR)
    * - x parts
      - signed 16, 8 fraction bits
      - -7,168 to 7,974
    * - LLR before the clamp
      - 
-     - -313,087 to 283,007
+     - -4,368,317 to 4,179,904
 
 y2 reaches 2^24 when y is exactly 2.0, so it is kept as an unsigned 25-bit
 value.

@@ -30,18 +30,19 @@ module oyx_demap
   localparam int unsigned ZShift = 11;
   localparam int unsigned ZW = ProdW - ZShift + 1;
   localparam int unsigned DiffW = 20;
-  localparam int unsigned WProdW = WeightW + 1 + DiffW;
+  localparam int unsigned MantW = WeightMantW + 1;
+  localparam int unsigned WProdW = MantW + 1 + DiffW;
   localparam int unsigned DiffLowW = DiffW / 2;
   localparam int unsigned DiffHighW = DiffW - DiffLowW;
-  localparam int unsigned PartLowW = WeightW + DiffLowW + 2;
-  localparam int unsigned PartHighW = WeightW + 1 + DiffHighW;
+  localparam int unsigned PartLowW = MantW + DiffLowW + 2;
+  localparam int unsigned PartHighW = MantW + 1 + DiffHighW;
   localparam int unsigned SpanW = 4;
   localparam int unsigned SumW = WProdW + SpanW;
-  localparam int unsigned LlrShift = 14;
-  localparam int unsigned PreW = SumW - LlrShift;
+  localparam int unsigned ShiftW = 6;
+  localparam int unsigned LlrShiftBase = 38;
   localparam int unsigned SatCountW = 5;
   localparam int signed LlrMax = 127;
-  localparam int unsigned Stages = 5;
+  localparam int unsigned Stages = 6;
   localparam int unsigned BufferDepth = Stages + 2;
 
   // Nearest levels of one bit for one bin of |z|, in units of 256 per bin
@@ -150,57 +151,67 @@ module oyx_demap
   localparam logic [Orders-1:0][ScaleW-1:0] ScaleKq = {16'd26703, 16'd13273, 16'd6476, 16'd2896};
 
   // Item fields held in the output buffer
-  logic                                     meta_ready;
-  logic                                     meta_valid;
-  meta_t                                    meta_in;
-  meta_t                                    meta_out;
+  logic                                    meta_ready;
+  logic                                    meta_valid;
+  meta_t                                   meta_in;
+  meta_t                                   meta_out;
 
   // Results in item order
-  logic                                     result_valid;
-  logic                                     result_ready;
-  result_t                                  result_in;
-  result_t                                  result_out;
-  logic                                     pop;
+  logic                                    result_valid;
+  logic                                    result_ready;
+  result_t                                 result_in;
+  result_t                                 result_out;
+  logic                                    pop;
 
   // Pipeline valid bits
-  logic                                     take;
-  logic        [   Stages-1:0]              valid_d;
-  logic        [   Stages-1:0]              valid_q;
+  logic                                    take;
+  logic        [   Stages-1:0]             valid_d;
+  logic        [   Stages-1:0]             valid_q;
 
   // Stage 1: scaled symbol
-  logic signed [    ProdW-1:0]              prod_d       [Layers][Dims];
-  logic signed [    ProdW-1:0]              prod_q       [Layers][Dims];
-  logic        [          1:0][WeightW-1:0] weight1_d;
-  logic        [          1:0][WeightW-1:0] weight1_q;
-  logic        [   OrderW-1:0]              order_d;
-  logic        [   OrderW-1:0]              order_q;
-  logic                                     symbol_q;
-  logic                                     two_layers_q;
+  logic signed [    ProdW-1:0]             prod_d       [Layers][Dims];
+  logic signed [    ProdW-1:0]             prod_q       [Layers][Dims];
+  logic        [          1:0][ MantW-1:0] mant1_d;
+  logic        [          1:0][ MantW-1:0] mant1_q;
+  logic        [          1:0][ShiftW-1:0] shift1_d;
+  logic        [          1:0][ShiftW-1:0] shift1_q;
+  logic        [   OrderW-1:0]             order_d;
+  logic        [   OrderW-1:0]             order_q;
+  logic                                    symbol_q;
+  logic                                    two_layers_q;
 
   // Stage 2: distance terms per bit
-  logic signed [    DiffW-1:0]              diff_d       [Layers][Dims] [DimBits];
-  logic signed [    DiffW-1:0]              diff_q       [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span2_d      [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span2_q      [Layers][Dims] [DimBits];
-  logic        [          1:0][WeightW-1:0] weight2_q;
+  logic signed [    DiffW-1:0]             diff_d       [Layers][Dims] [DimBits];
+  logic signed [    DiffW-1:0]             diff_q       [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]             span2_d      [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]             span2_q      [Layers][Dims] [DimBits];
+  logic        [          1:0][ MantW-1:0] mant2_q;
+  logic        [          1:0][ShiftW-1:0] shift2_q;
 
   // Stage 3: partial products of the weighted terms
-  logic signed [ PartLowW-1:0]              part_low_d   [Layers][Dims] [DimBits];
-  logic signed [ PartLowW-1:0]              part_low_q   [Layers][Dims] [DimBits];
-  logic signed [PartHighW-1:0]              part_high_d  [Layers][Dims] [DimBits];
-  logic signed [PartHighW-1:0]              part_high_q  [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span3_q      [Layers][Dims] [DimBits];
+  logic signed [ PartLowW-1:0]             part_low_d   [Layers][Dims] [DimBits];
+  logic signed [ PartLowW-1:0]             part_low_q   [Layers][Dims] [DimBits];
+  logic signed [PartHighW-1:0]             part_high_d  [Layers][Dims] [DimBits];
+  logic signed [PartHighW-1:0]             part_high_q  [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]             span3_q      [Layers][Dims] [DimBits];
+  logic        [          1:0][ShiftW-1:0] shift3_q;
 
   // Stage 4: weighted terms
-  logic signed [   WProdW-1:0]              wprod_d      [Layers][Dims] [DimBits];
-  logic signed [   WProdW-1:0]              wprod_q      [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]              span4_q      [Layers][Dims] [DimBits];
+  logic signed [   WProdW-1:0]             wprod_d      [Layers][Dims] [DimBits];
+  logic signed [   WProdW-1:0]             wprod_q      [Layers][Dims] [DimBits];
+  logic        [    SpanW-1:0]             span4_q      [Layers][Dims] [DimBits];
+  logic        [          1:0][ShiftW-1:0] shift4_q;
 
-  // Stage 5: clamped LLRs
-  logic        [     LlrW-1:0]              llr_d        [Layers][Dims] [DimBits];
-  logic        [     LlrW-1:0]              llr_q        [Layers][Dims] [DimBits];
-  logic                                     sat_d        [Layers][Dims] [DimBits];
-  logic                                     sat_q        [Layers][Dims] [DimBits];
+  // Stage 5: weighted terms times the level distance
+  logic signed [     SumW-1:0]             scaled_d     [Layers][Dims] [DimBits];
+  logic signed [     SumW-1:0]             scaled_q     [Layers][Dims] [DimBits];
+  logic        [          1:0][ShiftW-1:0] shift5_q;
+
+  // Stage 6: clamped LLRs
+  logic        [     LlrW-1:0]             llr_d        [Layers][Dims] [DimBits];
+  logic        [     LlrW-1:0]             llr_q        [Layers][Dims] [DimBits];
+  logic                                    sat_d        [Layers][Dims] [DimBits];
+  logic                                    sat_q        [Layers][Dims] [DimBits];
 
   // Reserve an output entry for every item taken, because the pipeline never
   // stalls. An entry is held for Stages + 1 cycles at full rate and the free
@@ -258,12 +269,20 @@ module oyx_demap
   // Scale the symbol to units of 2^-8 A
   always_comb begin
     logic [ScaleW-1:0] scale;
-    order_d   = OrderW'(ctx_i[item_i.slot].qm[DimW-1:1] - 1'b1);
-    scale     = ScaleKq[order_d];
-    weight1_d = item_i.weight;
+    order_d = OrderW'(ctx_i[item_i.slot].qm[DimW-1:1] - 1'b1);
+    scale   = ScaleKq[order_d];
     for (int j = 0; j < Layers; j++) begin
       prod_d[j][0] = item_i.x[j].re * $signed(scale);
       prod_d[j][1] = item_i.x[j].im * $signed(scale);
+    end
+  end
+
+  // Restore the leading one of each weight mantissa and turn its exponent
+  // into a shift, one less than the rounding shift
+  always_comb begin
+    for (int j = 0; j < Layers; j++) begin
+      mant1_d[j]  = {item_i.weight[j].exp != '0, item_i.weight[j].mant};
+      shift1_d[j] = ShiftW'(LlrShiftBase) - ShiftW'(item_i.weight[j].exp);
     end
   end
 
@@ -314,9 +333,9 @@ module oyx_demap
     for (int j = 0; j < Layers; j++) begin
       for (int d = 0; d < Dims; d++) begin
         for (int i = 0; i < DimBits; i++) begin
-          part_low_d[j][d][i] = $signed({1'b0, weight2_q[j]}) *
+          part_low_d[j][d][i] = $signed({1'b0, mant2_q[j]}) *
               $signed({1'b0, diff_q[j][d][i][DiffLowW-1:0]});
-          part_high_d[j][d][i] = $signed({1'b0, weight2_q[j]}) *
+          part_high_d[j][d][i] = $signed({1'b0, mant2_q[j]}) *
               $signed(diff_q[j][d][i][DiffW-1:DiffLowW]);
         end
       end
@@ -334,19 +353,30 @@ module oyx_demap
     end
   end
 
-  // Scale by the level distance, round and clamp
+  // Scale by the level distance
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
       for (int d = 0; d < Dims; d++) begin
         for (int i = 0; i < DimBits; i++) begin
-          logic signed [SumW-1:0] sum;
-          logic signed [PreW-1:0] pre;
-          sum = wprod_q[j][d][i] * $signed({1'b0, span4_q[j][d][i]}) + SumW'(2 ** (LlrShift - 1));
-          pre = PreW'(sum >>> LlrShift);
-          if (pre > PreW'(LlrMax)) begin
+          scaled_d[j][d][i] = SumW'(wprod_q[j][d][i] * $signed({1'b0, span4_q[j][d][i]}));
+        end
+      end
+    end
+  end
+
+  // Shift by the weight exponent, round and clamp
+  always_comb begin
+    for (int j = 0; j < Layers; j++) begin
+      for (int d = 0; d < Dims; d++) begin
+        for (int i = 0; i < DimBits; i++) begin
+          logic signed [SumW-1:0] shifted;
+          logic signed [SumW-1:0] pre;
+          shifted = scaled_q[j][d][i] >>> shift5_q[j];
+          pre = (shifted + SumW'(1)) >>> 1;
+          if (pre > SumW'(LlrMax)) begin
             llr_d[j][d][i] = LlrW'(LlrMax);
             sat_d[j][d][i] = 1'b1;
-          end else if (pre < -PreW'(LlrMax)) begin
+          end else if (pre < -SumW'(LlrMax)) begin
             llr_d[j][d][i] = LlrW'(-LlrMax);
             sat_d[j][d][i] = 1'b1;
           end else begin
@@ -377,18 +407,24 @@ module oyx_demap
   // Load every stage each cycle, its valid bit tells whether it holds an item
   always_ff @(posedge clk_i) begin
     prod_q       <= prod_d;
-    weight1_q    <= weight1_d;
+    mant1_q      <= mant1_d;
+    shift1_q     <= shift1_d;
     order_q      <= order_d;
     symbol_q     <= (item_i.kind == ITEM_SYMBOL);
     two_layers_q <= item_i.two_layers;
     diff_q       <= diff_d;
     span2_q      <= span2_d;
-    weight2_q    <= weight1_q;
+    mant2_q      <= mant1_q;
+    shift2_q     <= shift1_q;
     part_low_q   <= part_low_d;
     part_high_q  <= part_high_d;
     span3_q      <= span2_q;
+    shift3_q     <= shift2_q;
     wprod_q      <= wprod_d;
     span4_q      <= span3_q;
+    shift4_q     <= shift3_q;
+    scaled_q     <= scaled_d;
+    shift5_q     <= shift4_q;
     llr_q        <= llr_d;
     sat_q        <= sat_d;
   end

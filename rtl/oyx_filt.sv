@@ -43,7 +43,9 @@ module oyx_filt
   localparam int unsigned SinrW = 24;
   localparam int unsigned WideSinrW = 34;
   localparam int unsigned ReportShift = 4;
-  localparam int unsigned WeightShift = 16;
+  localparam int unsigned SinrExactShift = 23;
+  localparam int unsigned WeightBias = 28;
+  localparam int unsigned WeightExpMax = 2 ** WeightExpW - 1;
   localparam int unsigned ScalarW = RecipW + 1;
   localparam int unsigned ScalarProdW = 2 * ScalarW;
   localparam int unsigned RowOffset = 23;
@@ -58,13 +60,13 @@ module oyx_filt
     end
   endfunction
 
-  // Constellation weight factor for each modulation order
+  // Constellation weight factor 4 A^2 for each modulation order, in units of 2^-22
   function automatic logic [RecipW-1:0] weight_factor(input logic [DimW-1:0] qm);
     unique case (qm)
-      4'd2:    return RecipW'(131072);
-      4'd4:    return RecipW'(26214);
-      4'd6:    return RecipW'(6242);
-      4'd8:    return RecipW'(1542);
+      4'd2:    return RecipW'(8388608);
+      4'd4:    return RecipW'(1677722);
+      4'd6:    return RecipW'(399458);
+      4'd8:    return RecipW'(98690);
       default: return '0;
     endcase
   endfunction
@@ -265,6 +267,9 @@ module oyx_filt
   logic signed [LengthW:0] sinr_exp;
   logic [WideSinrW-1:0] sinr_wide_d;
   logic [WideSinrW-1:0] sinr_wide_q;
+  logic [LengthW-1:0] rsp_t1;
+  logic [SinrW-1:0] sinr_exact_d;
+  logic [SinrW-1:0] sinr_exact_q;
   logic pre_valid_d;
   logic pre_valid_q;
   logic pre_second_q;
@@ -277,6 +282,11 @@ module oyx_filt
       WideSinrW'(rsp_y_q) << (-sinr_exp);
   assign pre_valid_d = rsp_valid_q && !clear_i;
 
+  // Form the SINR exactly, in units of 2^(t1 - 23)
+  assign rsp_t1 = sinr_shift_q[rsp_slot_q];
+  assign sinr_exact_d = SinrW'(((SinrW + 1)'(rsp_y_q) << 1) -
+                               ((SinrW + 1)'(1) << (LengthW'(SinrExactShift) - rsp_t1)));
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_valid_q <= 1'b0;
@@ -287,6 +297,7 @@ module oyx_filt
 
   always_ff @(posedge clk_i) begin
     sinr_wide_q  <= sinr_wide_d;
+    sinr_exact_q <= sinr_exact_d;
     pre_second_q <= rsp_second_q;
     pre_slot_q   <= rsp_slot_q;
     pre_y_q      <= rsp_y_q;
@@ -294,6 +305,7 @@ module oyx_filt
 
   // Remove the bias and clamp, or pass the gain reciprocal on
   logic [SinrW-1:0] sinr8;
+  logic [SinrW-1:0] sinr8_q;
   logic [ScalarW-1:0] scalar_a_d;
   logic [ScalarW-1:0] scalar_b_d;
   logic [ScalarW-1:0] scalar_a_q;
@@ -315,7 +327,7 @@ module oyx_filt
     end
   end
 
-  assign scalar_a_d = pre_second_q ? ScalarW'(pre_y_q) : ScalarW'(sinr8);
+  assign scalar_a_d = pre_second_q ? ScalarW'(pre_y_q) : ScalarW'(sinr_exact_q);
   assign scalar_b_d = pre_second_q ? ScalarW'(slot_q[pre_slot_q].info.inv_sigma_mant) :
       ScalarW'(weight_factor(
       slot_q[pre_slot_q].info.qm
@@ -332,6 +344,7 @@ module oyx_filt
 
   always_ff @(posedge clk_i) begin
     scalar_a_q      <= scalar_a_d;
+    sinr8_q         <= sinr8;
     scalar_b_q      <= scalar_b_d;
     scalar_second_q <= {scalar_second_q[1:0], pre_second_q};
     scalar_slot_q   <= {scalar_slot_q[1:0], pre_slot_q};
@@ -342,7 +355,7 @@ module oyx_filt
   logic [ReportW-1:0] report_d;
   logic [1:0][ReportW-1:0] report_q;
 
-  assign report_rounded = SinrW'(((SinrW + 1)'(scalar_a_q) + (SinrW + 1)'(1 << (ReportShift - 1)))
+  assign report_rounded = SinrW'(((SinrW + 1)'(sinr8_q) + (SinrW + 1)'(1 << (ReportShift - 1)))
                                  >> ReportShift);
   assign report_d = (report_rounded > SinrW'({ReportW{1'b1}})) ? '1 : ReportW'(report_rounded);
 
@@ -366,18 +379,32 @@ module oyx_filt
 
   assign scalar_value = scalar_prod;
 
-  // Finish the weight and the gain mantissa
-  logic [ScalarProdW-1:0] weight_wide;
-  logic [    WeightW-1:0] weight_d;
-  logic [    LengthW-1:0] gain_length;
-  logic [       RsqW-1:0] gain_mant;
+  // Normalize the product, for the gain mantissa or the weight
+  logic [LengthW-1:0] gain_length;
+  logic [   RsqW-1:0] gain_mant;
 
-  assign weight_wide = (scalar_value + (ScalarProdW'(1) << (WeightShift - 1))) >> WeightShift;
-  assign weight_d = (weight_wide > ScalarProdW'({WeightW{1'b1}})) ? '1 : WeightW'(weight_wide);
   assign gain_length = bit_length(SumW'(scalar_value));
   assign gain_mant   = (gain_length >= LengthW'(RsqW)) ?
       RsqW'(scalar_value >> (gain_length - LengthW'(RsqW))) :
       RsqW'(scalar_value << (LengthW'(RsqW) - gain_length));
+
+  // Take the weight exponent and its limits
+  logic signed [LengthW+1:0] weight_exp;
+  weight_t                   weight_d;
+
+  assign weight_exp = (LengthW + 2)'(gain_length) +
+      (LengthW + 2)'(sinr_shift_q[scalar_slot_q[2]]) - (LengthW + 2)'(WeightBias);
+
+  always_comb begin
+    if (weight_exp < 1) begin
+      weight_d = '0;
+    end else if (weight_exp > $signed((LengthW + 2)'(WeightExpMax))) begin
+      weight_d = '1;
+    end else begin
+      weight_d.exp  = WeightExpW'(weight_exp);
+      weight_d.mant = gain_mant[RsqW-2-:WeightMantW];
+    end
+  end
 
   // Hand complete layers to the row stage
   logic                  row_take;

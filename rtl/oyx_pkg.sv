@@ -223,8 +223,9 @@ package oyx_pkg;
   localparam int unsigned GW = 16;
   localparam int unsigned XW = 16;
   localparam int unsigned XFrac = 8;
-  localparam int unsigned WeightW = 18;
-  localparam int unsigned WeightFrac = 8;
+  localparam int unsigned WeightMantW = 15;
+  localparam int unsigned WeightExpW = 5;
+  localparam int unsigned WeightW = WeightExpW + WeightMantW;
   localparam int unsigned ReportW = 16;
   localparam int unsigned LlrW = 8;
   localparam int unsigned MaxQm = 8;
@@ -279,10 +280,17 @@ package oyx_pkg;
     cplx_a_t [MaxN-1:0] row;
   } aug_row_t;
 
+  // LLR weight. The mantissa is kept without its leading one, and an
+  // exponent of 0 stands for a zero weight.
+  typedef struct packed {
+    logic [WeightExpW-1:0]  exp;
+    logic [WeightMantW-1:0] mant;
+  } weight_t;
+
   // Filter store
   typedef struct packed {
     logic signed [ExpW-1:0] exp;
-    logic [WeightW-1:0] weight;
+    weight_t weight;
     logic [ReportW-1:0] report;
   } layer_info_t;
 
@@ -321,7 +329,7 @@ package oyx_pkg;
     logic [1:0] lpair;
     logic two_layers;
     cplx16_t [1:0] x;
-    logic [1:0][WeightW-1:0] weight;
+    weight_t [1:0] weight;
     logic [1:0][ReportW-1:0] report;
     logic singular;
     logic floored;

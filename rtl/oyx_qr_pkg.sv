@@ -107,7 +107,7 @@ package oyx_qr_pkg;
     logic signed [ShiftW-1:0]    gain_shift;
     logic [ShiftW-1:0]           gain_length;
     logic [RsqW-1:0]             gain_mant;
-    logic [WeightW-1:0]          weight;
+    weight_t                     weight;
     logic [ReportW-1:0]          report;
   } filt_slot_t;
 
