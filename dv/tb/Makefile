@@ -100,7 +100,7 @@ clean:
 # the cover points of oyx_cover.sv, in its own folder
 COV_BUILD ?= $(ROOT)/build/tb_cov
 COV_BIN := $(COV_BUILD)/rtl/oyx_tb
-COV_SV := $(TB_DIR)/oyx_cover.sv $(TB_DIR)/oyx_cover_scale.sv
+COV_SV := $(TB_DIR)/oyx_cover.sv $(wildcard $(TB_DIR)/oyx_cover_*.sv)
 COV_VFLAGS := $(filter-out --Mdir $(BUILD)/rtl,$(VFLAGS)) --Mdir $(COV_BUILD)/rtl \
   --coverage-line --coverage-user
 COV_RUN ?= $(COV_BUILD)/runs/$(TEST)

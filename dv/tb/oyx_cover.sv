@@ -56,6 +56,9 @@ module oyx_cover
     input logic                         pair_valid,
     input pair_cmd_t                    pair,
     input logic                         pair_ready,
+    input logic                         row_valid,
+    input aug_row_t                     row,
+    input logic                         row_ready,
     input logic                         qr_bank_valid,
     input logic                         qr_bank,
     input logic                         qr_bank_ready,
@@ -251,6 +254,79 @@ module oyx_cover
   `OYX_COVER(singular_task, fbuf_wr_valid && fbuf_wr.singular)
   `OYX_COVER(floored_task, fbuf_wr_valid && fbuf_wr.floored)
   `OYX_COVER(llr_saturated, llr_valid && llr_ready && llr.sat_count != '0)
+
+  // Noise floor and noise shift v on the augmented rows, once per task
+  localparam logic signed [ExpW-1:0] SigmaExpLowest = -ExpW'(38);
+  localparam logic signed [ExpW-1:0] SigmaExpHighest = -ExpW'(13);
+
+  logic row_task;
+  logic row_live;
+
+  assign row_task = row_valid && row_ready && row.last && !row.hdr.killed;
+  assign row_live = row_task && !row.hdr.singular;
+
+  `OYX_COVER(aug_zero_variance, row_task && row.hdr.singular)
+  `OYX_COVER(aug_noise_floor_applied, row_live && row.hdr.floored)
+  `OYX_COVER(aug_noise_above_floor, row_live && !row.hdr.floored)
+  `OYX_COVER(aug_noise_shift_lowest, row_live && row.hdr.inv_sigma_exp == SigmaExpLowest)
+  `OYX_COVER(aug_noise_shift_highest, row_live && row.hdr.inv_sigma_exp == SigmaExpHighest)
+
+  // Weight and report limits and the row exponent range on the filter writes
+  localparam logic signed [ExpW-1:0] ExpShiftFloor = ExpW'(15);
+  localparam logic signed [ExpW-1:0] ExpShiftCeiling = -ExpW'(37);
+
+  logic fbuf_live;
+
+  assign fbuf_live = fbuf_wr_valid && !fbuf_wr.singular;
+
+  `OYX_COVER(filt_weight_limit, fbuf_live && fbuf_wr.info.weight == '1)
+  `OYX_COVER(filt_report_limit, fbuf_live && fbuf_wr.info.report == '1)
+  `OYX_COVER(eq_shift_floor, fbuf_live && fbuf_wr.info.exp > ExpShiftFloor)
+  `OYX_COVER(eq_shift_ceiling, fbuf_live && fbuf_wr.info.exp < ExpShiftCeiling)
+
+  // Symbols and LLRs at their limits
+  localparam logic signed [XW-1:0] XMax = {1'b0, {(XW - 1) {1'b1}}};
+  localparam logic signed [XW-1:0] XMin = {1'b1, {(XW - 1) {1'b0}}};
+  localparam logic signed [LlrW-1:0] LlrMax = LlrW'(127);
+  localparam logic signed [LlrW-1:0] LlrMin = -LlrW'(127);
+
+  logic symbol_high;
+  logic symbol_low;
+  logic llr_high;
+  logic llr_low;
+  job_ctx_t llr_ctx;
+
+  assign llr_ctx = ctx[llr.slot];
+
+  always_comb begin
+    symbol_high = 1'b0;
+    symbol_low  = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      if (item_valid && item_ready && item.kind == ITEM_SYMBOL && (l == 0 || item.two_layers)) begin
+        symbol_high |= (item.x[l].re == XMax) || (item.x[l].im == XMax);
+        symbol_low |= (item.x[l].re == XMin) || (item.x[l].im == XMin);
+      end
+    end
+  end
+
+  always_comb begin
+    llr_high = 1'b0;
+    llr_low  = 1'b0;
+    for (int l = 0; l < 2; l++) begin
+      for (int b = 0; b < MaxQm; b++) begin
+        if (llr_valid && llr_ready && llr.kind == ITEM_SYMBOL && (l == 0 || llr.two_layers) &&
+            b < int'(llr_ctx.qm)) begin
+          llr_high |= $signed(llr.llr[l][b]) == LlrMax;
+          llr_low |= $signed(llr.llr[l][b]) == LlrMin;
+        end
+      end
+    end
+  end
+
+  `OYX_COVER(eq_symbol_sat_high, symbol_high)
+  `OYX_COVER(eq_symbol_sat_low, symbol_low)
+  `OYX_COVER(llr_clip_high, llr_high)
+  `OYX_COVER(llr_clip_low, llr_low)
 
   // Bus traffic
   `OYX_COVER(write_split_4k, wr_take && !wr.last && (&wr.addr[11:BeatBytesW]))
