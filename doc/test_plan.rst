@@ -42,8 +42,8 @@ Coverage
 
 ``make coverage`` builds the testbench a second time, in ``build/tb_cov``,
 with Verilator line and user coverage and with the cover points of
-``dv/tb/oyx_cover.sv`` and ``dv/tb/oyx_cover_scale.sv``, which are bound into
-the design. It runs the tests of ``dv/tb/tests.txt`` four at a time (set
+``dv/tb/oyx_cover.sv`` and the ``dv/tb/oyx_cover_*.sv`` files, which are bound
+into the design. It runs the tests of ``dv/tb/tests.txt`` four at a time (set
 ``COV_JOBS`` to change that), merges the counts with ``verilator_coverage``,
 and prints the figures for each RTL file and in total, then every cover point
 with the tests that hit it. The missed points and the annotated sources are
@@ -72,7 +72,14 @@ hit, when a test fails, or when an exclusion matches nothing.
 They cover the simulation models of the RAM macros, the functions that run
 only at elaboration, and the arms that end in a return statement, which
 Verilator 5.052 never counts. The excluded points are listed in
-``build/cov/missed.txt``, so you can see what the figures leave out.
+``build/cov/missed.txt``, so you can see what the figures leave out. The
+saturation arms among them are measured by the cover points of the next
+section instead.
+
+The same file lists, as ``cover NAME -- reason``, the cover points that no
+legal input can reach, each with the reasoning from the arithmetic. These are
+reported but not required, and the target fails if one of them is hit,
+because its reason would then be wrong.
 
 Use cases
 ---------
@@ -163,6 +170,86 @@ Corner cases
      - ``err_slot_8x8_read``, ``err_slot_8x8_write``,
        ``err_slot_8x8_last_write``
      - ``error_mid_job``, ``error_after_kill``
+
+Saturations and clamps
+----------------------
+
+Every saturation and clamp of the arithmetic in the microarchitecture
+specification has a cover point, in both directions where there are two. The
+points on the augmented rows, the filter writes, the equalizer items and the
+demapper items are taken at the unit interfaces in ``dv/tb/oyx_cover.sv``. A
+limit that shows only inside a unit is taken from that unit's own signals by
+``oyx_cover_scale.sv`` (oyx_aug_scale), ``oyx_cover_pivot.sv``
+(oyx_qrd_chain), ``oyx_cover_lane.sv`` (oyx_qrd_lane), ``oyx_cover_filt.sv``
+(oyx_filt) and ``oyx_cover_row.sv`` (oyx_filt_row). Points marked unreachable
+are listed with their reasons in ``dv/coverage_exclusions.txt``.
+
+The ``sat_*`` tests write H, noise and IQ directly and check that the model
+reaches each limit that the stimulus aims at, so they fail if a change of the
+arithmetic moves a limit out of their reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 24 40
+
+   * - Limit
+     - Tests
+     - Cover points
+   * - Noise floor V = max(s2 2^20, Pmax), applied and not applied
+     - ``sat_scaling_limits``, ``corner_zero_noise``, ``corner_channels``,
+       ``mix_random_jobs``, and every job test for noise above the floor
+     - ``aug_noise_floor_applied``, ``aug_noise_above_floor``
+   * - V = 0, and a pivot norm below 2^8 (pivot shift held at 17)
+     - ``sat_scaling_limits``, ``corner_singular_task``, ``corner_channels``,
+       and every test with a killed pair for the pivot
+     - ``aug_zero_variance``, ``qrd_pivot_singular``
+   * - Noise shift v at -2 (s2 of 2^30 or more) and at 23 (V below 4)
+     - ``sat_scaling_limits``
+     - ``aug_noise_shift_lowest``, ``aug_noise_shift_highest``
+   * - Column shift b_n at 4 (full-scale column on 8 rows) and at 31 (zero
+       column with V of 1)
+     - ``sat_scaling_limits``
+     - ``aug_column_shift_lowest``, ``aug_column_shift_highest``
+   * - Pivot shift s at -1 (norm of 2^44 or more), norm length clamp at 2^46
+     - ``sat_scaling_limits``
+     - ``qrd_pivot_shift_lowest``, ``qrd_pivot_norm_above_top`` (unreachable)
+   * - sat_24 of the normalized pivot column and of the updated columns
+     - None
+     - ``qrd_normalize_sat_high``, ``qrd_normalize_sat_low``,
+       ``qrd_update_sat_high``, ``qrd_update_sat_low`` (all unreachable)
+   * - Dead layer (mse of 2^24 or more), all-zero row (mx = 0), max(mse, 1)
+     - ``sat_scaling_limits``, ``corner_channels``
+     - ``filt_dead_layer``, ``filt_zero_row``, ``filt_mse_floor``
+       (unreachable)
+   * - sinr8 clamped to 2^24 - 1 and to 0
+     - ``sat_scaling_limits``, ``corner_zero_noise``, ``corner_channels``,
+       ``mix_random_jobs``
+     - ``filt_sinr_clamp_high``, ``filt_sinr_clamp_low`` (unreachable)
+   * - Report at 65535 and weight at 2^18 - 1
+     - ``sat_scaling_limits``, the ``corner_*`` tests, ``mix_random_jobs``,
+       ``job_8x8_256qam``
+     - ``filt_report_limit``, ``filt_weight_limit``
+   * - sat_16 of the filter mantissas
+     - ``sat_filter_gain``
+     - ``filt_gain_sat_high``, ``filt_gain_sat_low`` (unreachable)
+   * - sat_8 of the row exponent
+     - None
+     - ``filt_exp_sat_high``, ``filt_exp_sat_low`` (both unreachable)
+   * - Row exponent beyond the equalizer shift range (X above 15 or below -37)
+     - None
+     - ``eq_shift_floor``, ``eq_shift_ceiling`` (both unreachable)
+   * - sat_16 of the equalized symbol
+     - ``sat_symbols``, ``sat_scaling_limits``, ``corner_channels``
+     - ``eq_symbol_sat_high``, ``eq_symbol_sat_low``
+   * - LLR clamped to 127 and -127
+     - ``sat_symbols`` and every job test
+     - ``llr_clip_high``, ``llr_clip_low``, ``llr_saturated``
+
+The filter mantissa saturates only when the largest part of a row rounds to
+within about 128 of 2^23 and the gain mantissa lies within about 256 of 2^24.
+``sat_filter_gain`` finds such channels in the model (a 1x1 channel of
+8192 + j h_im at zero noise) before it runs them. The low side cannot
+saturate, because rnd(S[m], sh) is at least -2^23.
 
 Resets
 ------
@@ -305,8 +392,9 @@ is not measured.
 Not covered
 -----------
 
-The following cases have no test that shows they are reached.
-
-* The saturation arms of ``oyx_qrd_lane``, ``oyx_eq_mac`` and
-  ``oyx_filt_row`` end in a return statement and are not measured. No cover
-  point shows whether a test saturates there.
+The saturation arms of ``oyx_qrd_lane``, ``oyx_eq_mac`` and ``oyx_filt_row``
+end in a return statement, so line and branch coverage do not count them.
+The cover points of the section Saturations and clamps take their place. The
+intermediate clamp of ``oyx_eq_mac`` (the scaled sum held to 18 bits before
+the final rounding) has no cover point of its own, because it engages only
+together with ``eq_symbol_sat_high`` or ``eq_symbol_sat_low``.

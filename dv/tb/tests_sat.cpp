@@ -84,7 +84,7 @@ void write_inputs(Env& env, const DirectedJob& job) {
   }
 }
 
-// Place, write, push and check the jobs back to back; the model's ranges go to watch
+// Place, write, push and check the jobs back to back
 void run_directed(Env& env, std::vector<DirectedJob> jobs, RangeWatch& watch,
                   const std::string& what) {
   env.write(kRegCtrl, kCtrlEnable);
