@@ -49,6 +49,15 @@ class RangeWatch : public oyx::RangeProbe {
   std::map<std::string, std::pair<int64_t, int64_t>> ranges_;
 };
 
+// Hand the model a probe for one scope, so no probe outlives its test
+class ProbeScope {
+ public:
+  explicit ProbeScope(oyx::RangeProbe* probe) { oyx::set_range_probe(probe); }
+  ~ProbeScope() { oyx::set_range_probe(nullptr); }
+  ProbeScope(const ProbeScope&) = delete;
+  ProbeScope& operator=(const ProbeScope&) = delete;
+};
+
 uint32_t pack(const oyx::Cplx& value) {
   return static_cast<uint16_t>(value.re) |
          (static_cast<uint32_t>(static_cast<uint16_t>(value.im)) << 16);
@@ -94,9 +103,11 @@ void run_directed(Env& env, std::vector<DirectedJob> jobs, RangeWatch& watch,
     while (env.pending() >= kQueueEntries - 1) {
       env.poll();
     }
-    oyx::set_range_probe(&watch);
-    const int index = env.add_job(job.spec, false);
-    oyx::set_range_probe(nullptr);
+    int index = 0;
+    {
+      ProbeScope scope(&watch);
+      index = env.add_job(job.spec, false);
+    }
     env.log.info(fmt("push %s", env.jobs[index].spec.describe().c_str()));
     env.push(index);
   }
@@ -257,10 +268,11 @@ TB_TEST(sat_filter_gain, 2000000) {
   std::vector<int> found;
   for (int im = 1; im < 400 && found.size() < 3; ++im) {
     GainWatch gain;
-    oyx::set_range_probe(&gain);
-    const oyx::Mat h = {{oyx::Cplx{8192, im}}};
-    oyx::run_task(1, 1, 2, h, 0);
-    oyx::set_range_probe(nullptr);
+    {
+      ProbeScope scope(&gain);
+      const oyx::Mat h = {{oyx::Cplx{8192, im}}};
+      oyx::run_task(1, 1, 2, h, 0);
+    }
     int length = 0;
     for (int64_t v = gain.largest; v != 0; v >>= 1) {
       ++length;
