@@ -14,7 +14,7 @@ PYTHON ?= python3
 TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
 TB_SRCS := $(addprefix $(TB_DIR)/,main.cpp env.cpp axi_slave.cpp stimulus.cpp scenario.cpp tests.cpp \
-  tests_meet.cpp tests_reset.cpp tests_mix.cpp)
+  tests_meet.cpp tests_reset.cpp tests_mix.cpp tests_sat.cpp)
 TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/oyx_model.h $(ROOT)/sw/oyx_regs.h
 MODEL_SRCS := $(MODEL_DIR)/oyx_model.cpp
 SIM_F := $(ROOT)/rtl/oyx_sim.f
@@ -100,7 +100,7 @@ clean:
 # the cover points of oyx_cover.sv, in its own folder
 COV_BUILD ?= $(ROOT)/build/tb_cov
 COV_BIN := $(COV_BUILD)/rtl/oyx_tb
-COV_SV := $(TB_DIR)/oyx_cover.sv $(TB_DIR)/oyx_cover_scale.sv
+COV_SV := $(TB_DIR)/oyx_cover.sv $(wildcard $(TB_DIR)/oyx_cover_*.sv)
 COV_VFLAGS := $(filter-out --Mdir $(BUILD)/rtl,$(VFLAGS)) --Mdir $(COV_BUILD)/rtl \
   --coverage-line --coverage-user
 COV_RUN ?= $(COV_BUILD)/runs/$(TEST)
