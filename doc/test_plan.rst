@@ -236,7 +236,7 @@ arithmetic moves a limit out of their reach.
      - ``sat_scaling_limits``, ``corner_zero_noise``, ``corner_channels``,
        ``mix_random_jobs``
      - ``filt_sinr_clamp_high``, ``filt_sinr_clamp_low`` (unreachable)
-   * - Report at 65535 and weight at 2^18 - 1
+   * - Report at 65535 and weight at its upper limit (we 31, wm 2^16 - 1)
      - ``sat_scaling_limits``, the ``corner_*`` tests, ``mix_random_jobs``,
        ``job_8x8_256qam``
      - ``filt_report_limit``, ``filt_weight_limit``

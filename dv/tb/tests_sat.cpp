@@ -14,7 +14,7 @@ namespace {
 
 constexpr uint64_t kSatJobTimeout = 400000;
 constexpr int64_t kSinr8Limit = (1 << 24) - 1;
-constexpr int64_t kWeightLimit = (1 << 18) - 1;
+constexpr int64_t kWeightExponentClamp = 32;
 
 using HFunc = std::function<oyx::Cplx(int prb, int occ, int row, int col)>;
 using NoiseFunc = std::function<uint32_t(int prb)>;
@@ -231,7 +231,7 @@ TB_TEST(sat_scaling_limits, 4000000) {
   expect_reached(env, watch, "b_n", true, 31);
   expect_reached(env, watch, "s", false, -1);
   expect_reached(env, watch, "sinr8", true, kSinr8Limit);
-  expect_reached(env, watch, "weight", true, kWeightLimit);
+  expect_reached(env, watch, "we0", true, kWeightExponentClamp);
 
   // Check every RECIP input of the SINR step that can round below 256. Smaller
   // inputs give larger reciprocals, so this shows the low SINR clamp never engages.
