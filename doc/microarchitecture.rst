@@ -127,6 +127,17 @@ Q1 is rows 0 to M-1 and Q2 is rows M to M+N-1, which is upper triangular.
 The diagonal of R is sqrt(nrm) 2^(-22) for each pivot, so it is real and
 positive for a task that is not singular.
 
+The 24-bit words limit the precision of dependent columns. When a column is
+nearly a combination of the earlier ones, its residual after projection is
+only a few LSBs of the word at the floored noise, and the filter rows of the
+layers involved lose accuracy even though their MSE, SINR and gain stay
+right. Two measured cases are bounds of the format: two equal columns at
+small noise give a filter 9.1 dB from floating point on both layers, and a
+column whose norm lies below the smallest scaling shift, at zero noise, gives
+-14.5 dB on its own layer. make corners prints both figures and fails if
+either gets worse by more than 0.5 dB. Such a layer has an SINR near or below
+0 dB, so its LLRs are small and correctly scaled.
+
 Per-layer values and filter rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
