@@ -93,15 +93,24 @@ APB protocol
 ~~~~~~~~~~~~
 
 Every APB transfer completes without wait states: apb_pready_o is high in
-every access phase once the block is out of reset. A read, a push and a pop
-act on the state at the start of the access phase, so a record posted in the
-setup cycle of a pop can be popped by it. A write takes effect at the end of
-its access phase, and that cycle is the cycle of the write in the rules
-below. apb_pslverr_o is high in
-the access phase of a refused push, a pop from an empty completion queue and
-an access to an address outside the register map. A transfer with PSLVERR
-changes no state other than the sticky overflow bit. Reads of write-only
-locations return zero.
+every access phase once the block is out of reset.
+
+apb_prdata_o is a register that is loaded at the clock edge ending the setup
+cycle, from the address decoded in that cycle. A read therefore returns every
+field as it stood in its setup cycle. This holds for every register, status
+bit, counter and level, and for the record words CMPL0 to CMPL7. For example,
+a counter cleared by a write whose access phase is the cycle before the
+read's setup cycle already reads zero, while a count in the setup cycle
+itself is not seen by the read.
+
+A push and a pop act on the state at the start of the access phase, so a
+record posted in the setup cycle of a pop can be popped by it. A write takes
+effect at the end of its access phase, and that cycle is the cycle of the
+write in the rules below. apb_pslverr_o is high in the access phase of a
+refused push, a pop from an empty completion queue and an access to an
+address outside the register map. A transfer with PSLVERR changes no state
+other than the sticky overflow bit. Reads of write-only locations return
+zero.
 
 AXI protocol
 ~~~~~~~~~~~~
@@ -266,7 +275,9 @@ STATUS
 ENTRIES holds, in bits 4:0, the number of descriptors pushed whose record has
 not been popped. It is the sum of DESC_LEVEL, JOBS_ACTIVE and CMPL_LEVEL
 apart from the cycles in which a descriptor passes from the queue to the job
-side. An invalid or flushed descriptor stays in the queue, and counts in
+side. Note that a read whose setup cycle is the cycle in which a record is
+posted counts that descriptor in none of the three fields, because the job
+side releases it one cycle before the record enters the completion queue. An invalid or flushed descriptor stays in the queue, and counts in
 DESC_LEVEL, until every earlier record has been posted, so descriptors behind
 it start only after that.
 

@@ -93,9 +93,6 @@ module oyx_regs
   logic [CountW-1:0] perf_cycles_q;
   logic [CountW-1:0] perf_qr_busy_q;
   logic [CountW-1:0] perf_eq_busy_q;
-  logic [CountW-1:0] perf_cycles_next;
-  logic [CountW-1:0] perf_qr_busy_next;
-  logic [CountW-1:0] perf_eq_busy_next;
 
   // Per-entry interrupt requests, indexed in push order
   logic window_irq_q;
@@ -126,10 +123,12 @@ module oyx_regs
   assign access = apb_psel_i && apb_penable_i && access_pending_q;
   assign addr = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
 
-  // Judge an access on the state at the start of its access phase
+  // Judge a push or a pop on the state at the start of its access phase
   assign soft_reset_active_d = do_soft_reset || (soft_reset_active_q && !clear_q);
   assign cmpl_level_next = cmpl_level + LevelW'(cmpl_valid_i);
-  assign cmpl_window = (cmpl_level != '0) ? cmpl_head : (cmpl_valid_i ? cmpl_i : '0);
+
+  // Show the oldest record as it stands in the setup cycle
+  assign cmpl_window = (cmpl_level != '0) ? cmpl_head : '0;
 
   // Lay out the record as words
   always_comb begin
@@ -143,7 +142,8 @@ module oyx_regs
     cmpl_words[5] = cmpl_window.cycles;
   end
 
-  // Decode the address
+  // Decode the address. Read data is loaded at the end of the setup cycle, so every field reads
+  // as it stood in that cycle.
   always_comb begin
     mapped = 1'b1;
     read_data = '0;
@@ -164,13 +164,13 @@ module oyx_regs
         end
         RegStatus: begin
           read_data[StatusBusyBit] = jobs_active_i != '0;
-          read_data[StatusSoftResetBit] = soft_reset_active_d;
+          read_data[StatusSoftResetBit] = soft_reset_active_q;
           read_data[StatusDescLevelLsb+:LevelW] = desc_level;
           read_data[StatusJobsLsb+:JobsW] = jobs_active_i;
-          read_data[StatusCmplLevelLsb+:LevelW] = cmpl_level_next;
+          read_data[StatusCmplLevelLsb+:LevelW] = cmpl_level;
         end
         RegIrqStatus: begin
-          read_data[IrqBits-1:0] = irq_status_q | irq_set;
+          read_data[IrqBits-1:0] = irq_status_q;
           write_kind = ACC_IRQ_STATUS;
         end
         RegIrqEnable: begin
@@ -178,9 +178,9 @@ module oyx_regs
           write_kind = ACC_IRQ_ENABLE;
         end
         RegEntries: read_data[LevelW-1:0] = entries_q;
-        RegPerfCycles: read_data = perf_cycles_next;
-        RegPerfQrBusy: read_data = perf_qr_busy_next;
-        RegPerfEqBusy: read_data = perf_eq_busy_next;
+        RegPerfCycles: read_data = perf_cycles_q;
+        RegPerfQrBusy: read_data = perf_qr_busy_q;
+        RegPerfEqBusy: read_data = perf_eq_busy_q;
         RegDescPush: begin
           if ((entries_q == FullLevel) || soft_reset_active_d) begin
             write_kind  = ACC_REFUSED;
@@ -311,14 +311,7 @@ module oyx_regs
   end
 
   assign clear_o = clear_q;
-  assign irq_o = irq_q;
-
-  // Read the counters with the count of the setup cycle, as STATUS is read.
-  // A clear never meets a read's setup cycle, because APB carries one transfer
-  // at a time, and the sums are the ones below, so synthesis merges them.
-  assign perf_cycles_next = perf_cycles_q + CountW'(jobs_active_i != '0);
-  assign perf_qr_busy_next = perf_qr_busy_q + CountW'(qr_busy_i);
-  assign perf_eq_busy_next = perf_eq_busy_q + CountW'(eq_busy_i);
+  assign irq_o   = irq_q;
 
   // Count busy cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
