@@ -44,7 +44,7 @@ One clock runs the whole block, including both bus ports.
    * - apb_pstrb_i
      - in
      - 4
-     - Ignored, every write is a full word
+     - Write strobes, all four must be set on a write, ignored on a read
    * - apb_pprot_i
      - in
      - 3
@@ -106,11 +106,17 @@ itself is not seen by the read.
 A push and a pop act on the state at the start of the access phase, so a
 record posted in the setup cycle of a pop can be popped by it. A write takes
 effect at the end of its access phase, and that cycle is the cycle of the
-write in the rules below. apb_pslverr_o is high in the access phase of a
-refused push, a pop from an empty completion queue and an access to an
-address outside the register map. A transfer with PSLVERR changes no state
-other than the sticky overflow bit. Reads of write-only locations return
-zero.
+write in the rules below.
+
+apb_pslverr_o is high in the access phase of a refused push, a pop from an
+empty completion queue, a write whose apb_pstrb_i is not 4'b1111 and an
+access to an address outside the register map. A write with partial strobes
+is refused at every address, including the descriptor window, CTRL,
+DESC_PUSH, CMPL_POP, IRQ_STATUS and the read-only registers, and it does not
+set IRQ_STATUS.OVERFLOW. A transfer with PSLVERR changes no state other than
+the overflow bit of a refused push. A write with all four strobes to a
+read-only register is ignored and completes without PSLVERR. Reads of
+write-only locations return zero.
 
 AXI protocol
 ~~~~~~~~~~~~

@@ -70,6 +70,7 @@ module oyx_regs
   logic [ApbDataW-1:0] read_data;
   access_e write_kind;
   logic write_error;
+  logic partial_write;
 
   // Access phase, decided in the setup phase
   access_e access_kind_q;
@@ -122,6 +123,7 @@ module oyx_regs
   assign setup = apb_psel_i && !apb_penable_i;
   assign access = apb_psel_i && apb_penable_i && access_pending_q;
   assign addr = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
+  assign partial_write = apb_pwrite_i && (apb_pstrb_i != 4'b1111);
 
   // Judge a push or a pop on the state at the start of its access phase
   assign soft_reset_active_d = do_soft_reset || (soft_reset_active_q && !clear_q);
@@ -218,11 +220,11 @@ module oyx_regs
       abort_q <= 1'b0;
       soft_reset_q <= 1'b0;
       if (setup) begin
-        access_kind_q <= apb_pwrite_i ? write_kind : ACC_NONE;
+        access_kind_q <= (apb_pwrite_i && !partial_write) ? write_kind : ACC_NONE;
         prdata_q <= apb_pwrite_i ? '0 : read_data;
-        pslverr_q <= !mapped || (apb_pwrite_i && write_error);
+        pslverr_q <= !mapped || partial_write || (apb_pwrite_i && write_error);
         window_word_q <= addr[5:2];
-        if (apb_pwrite_i && (write_kind == ACC_CTRL)) begin
+        if (apb_pwrite_i && !partial_write && (write_kind == ACC_CTRL)) begin
           abort_q <= apb_pwdata_i[CtrlAbortBit];
           soft_reset_q <= apb_pwdata_i[CtrlSoftResetBit];
         end
@@ -364,7 +366,7 @@ module oyx_regs
 
   // Unused inputs
   logic unused;
-  assign unused = ^{apb_pstrb_i, apb_pprot_i, apb_paddr_i[1:0], cmpl_out_valid};
+  assign unused = ^{apb_pprot_i, apb_paddr_i[1:0], cmpl_out_valid};
 
   // Queue and protocol invariants
   `OYX_ASSERT(entries_in_range_a, entries_q <= FullLevel)
