@@ -92,8 +92,10 @@ reset. It does not touch the registers or the completion queue.
 APB protocol
 ~~~~~~~~~~~~
 
-Every APB transfer completes without wait states: apb_pready_o is high in
-every access phase once the block is out of reset.
+Once the block is out of reset, apb_pready_o is high in every access phase
+except while a descriptor window write or a push waits for the copy of the
+previous push, as described under Descriptors. Reads, pops and writes to
+other registers never get wait states.
 
 apb_prdata_o is a register that is loaded at the clock edge ending the setup
 cycle, from the address decoded in that cycle. A read therefore returns every
@@ -332,6 +334,16 @@ A descriptor is 16 words. You write it into DESC0 to DESC15 in any order and
 then write any value to DESC_PUSH, which copies the whole window into the
 queue. The window keeps its contents after a push, so for a descriptor that
 differs from the previous one in a few words you only write those words.
+
+The copy takes the 8 cycles that follow the access phase of the push and
+takes two words per cycle, DESC0 and DESC1 in the first cycle and DESC14 and
+DESC15 in the eighth. A write to DESCn completes no earlier than the cycle
+that copies DESCn, and the next push completes no earlier than the eighth
+cycle. Until then apb_pready_o is held low in the access phase of that
+transfer. A push issued right after the previous one gets 6 wait states,
+which is the most that any transfer gets. If you write DESC0 to DESC15 in
+order after a push, no write waits. A transfer refused with PSLVERR and a
+window write ignored because the queue is full never wait.
 
 .. list-table::
    :header-rows: 1
@@ -635,3 +647,5 @@ Requests that meet
      - Written by separate bursts with disjoint strobes; the order is free
    * - DESC window write while the queue holds 16 descriptors
      - The write is ignored and the following push is refused
+   * - DESC window write or DESC_PUSH while the previous push is copied
+     - The transfer waits until the copy has taken the words it changes

@@ -231,13 +231,19 @@ Unit pipelines
 Registers and job control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-oyx_regs answers every APB access in its access phase from flops. The
-descriptor window is 512 flops, and a push copies it in one cycle into a
-16 x 512 register file that holds the descriptor queue, so the window keeps
-its contents. The head descriptor is read into a staging register and
-offered to oyx_job. Completion records are kept in a 16-entry queue of
-flops. One counter of entries in use, incremented by an accepted push and
-decremented by a pop, decides whether a push is accepted.
+oyx_regs answers every APB access in its access phase from flops, and
+decodes reads in the setup cycle. The descriptor window is 512 flops. The
+queue is one fakeregfile_128x64 that holds each of the 16 entries as eight
+64-bit rows, and a push copies the window into it one row per cycle over the
+next eight cycles, so the window keeps its contents. A window write or a push
+that would overtake the copy is held with apb_pready_o low, and the decision
+is registered one cycle ahead from the row the copy has reached. The head
+descriptor is read row by row into a 512-flop staging register, at least one
+row behind a copy in progress, and is offered to oyx_job once all rows are
+in. A descriptor pushed into an empty queue is offered in the eleventh cycle
+after the access phase of its push. Completion records are kept in a
+16-entry queue of flops. One counter of entries in use, incremented by an
+accepted push and decremented by a pop, decides whether a push is accepted.
 
 oyx_job checks the offered descriptor in one cycle and takes it into the
 lowest free of four job slots. The decoded context of each slot is held in
@@ -530,8 +536,8 @@ of the macros are in rtl/macros.
      - Array
      - Macros
    * - Descriptor queue (oyx_regs)
-     - 16 x 512
-     - 8 fakeregfile_64x64
+     - 128 x 64
+     - 1 fakeregfile_128x64
    * - H and noise staging (oyx_aug)
      - 36 x 256
      - 4 fakeregfile_64x64
@@ -551,8 +557,8 @@ of the macros are in rtl/macros.
      - 64 x 288
      - 5 fakeregfile_64x64
 
-make elab reports the macro count of the whole design (33 fakeregfile_64x64
-and 4 fakeregfile_128x64).
+make elab reports the macro count of the whole design (25 fakeregfile_64x64
+and 5 fakeregfile_128x64).
 
 Formats
 -------

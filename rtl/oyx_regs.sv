@@ -65,20 +65,25 @@ module oyx_regs
   // Setup phase decode
   logic setup;
   logic access;
+  logic waiting;
+  logic complete;
   logic [ApbAddrW-1:0] addr;
   logic mapped;
   logic [ApbDataW-1:0] read_data;
   access_e write_kind;
   logic write_error;
   logic partial_write;
+  logic [2:0] window_row;
+  logic window_wait;
 
   // Access phase, decided in the setup phase
   access_e access_kind_q;
   logic access_pending_q;
   logic [ApbDataW-1:0] prdata_q;
   logic pslverr_q;
-  logic pready_q;
+  logic pready_q, pready_d;
   logic [3:0] window_word_q;
+  logic [2:0] window_row_q;
 
   // Control and status
   logic enable_q;
@@ -112,6 +117,7 @@ module oyx_regs
 
   // Descriptor and completion queues
   logic [LevelW-1:0] desc_level;
+  logic [3:0] safe_row;
   logic cmpl_in_ready;
   logic cmpl_out_valid;
   cmpl_t cmpl_head;
@@ -122,6 +128,8 @@ module oyx_regs
 
   assign setup = apb_psel_i && !apb_penable_i;
   assign access = apb_psel_i && apb_penable_i && access_pending_q;
+  assign waiting = access && !pready_q;
+  assign complete = access && pready_q;
   assign addr = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
   assign partial_write = apb_pwrite_i && (apb_pstrb_i != 4'b1111);
 
@@ -151,9 +159,11 @@ module oyx_regs
     read_data = '0;
     write_kind = ACC_NONE;
     write_error = 1'b0;
+    window_row = '0;
 
     if (addr[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6]) begin
       write_kind = (desc_level == FullLevel) ? ACC_NONE : ACC_WINDOW;
+      window_row = addr[5:3];
     end else if (addr[ApbAddrW-1:5] == RegCmplBase[ApbAddrW-1:5]) begin
       read_data = cmpl_words[addr[4:2]];
     end else begin
@@ -189,6 +199,7 @@ module oyx_regs
             write_error = 1'b1;
           end else begin
             write_kind = ACC_PUSH;
+            window_row = '1;
           end
         end
         RegCmplPop: begin
@@ -203,6 +214,21 @@ module oyx_regs
     end
   end
 
+  // Hold a window write or a push while the copy of the previous push still needs the window
+  // rows it would change. A push needs the last row, so it waits for the whole copy.
+  always_comb begin
+    window_wait = 1'b0;
+    if (setup) begin
+      window_wait = apb_pwrite_i && !partial_write
+          && ((write_kind == ACC_WINDOW) || (write_kind == ACC_PUSH))
+          && (4'(window_row) > safe_row);
+    end else if (waiting) begin
+      window_wait = 4'(window_row_q) > safe_row;
+    end
+  end
+
+  assign pready_d = !window_wait;
+
   // Register the response in the setup phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -212,11 +238,12 @@ module oyx_regs
       prdata_q <= '0;
       pslverr_q <= 1'b0;
       window_word_q <= '0;
+      window_row_q <= '0;
       abort_q <= 1'b0;
       soft_reset_q <= 1'b0;
     end else begin
-      pready_q <= 1'b1;
-      access_pending_q <= setup;
+      pready_q <= pready_d;
+      access_pending_q <= setup || waiting;
       abort_q <= 1'b0;
       soft_reset_q <= 1'b0;
       if (setup) begin
@@ -224,11 +251,12 @@ module oyx_regs
         prdata_q <= apb_pwrite_i ? '0 : read_data;
         pslverr_q <= !mapped || partial_write || (apb_pwrite_i && write_error);
         window_word_q <= addr[5:2];
+        window_row_q <= window_row;
         if (apb_pwrite_i && !partial_write && (write_kind == ACC_CTRL)) begin
           abort_q <= apb_pwdata_i[CtrlAbortBit];
           soft_reset_q <= apb_pwdata_i[CtrlSoftResetBit];
         end
-      end else begin
+      end else if (!waiting) begin
         access_kind_q <= ACC_NONE;
         prdata_q <= '0;
         pslverr_q <= 1'b0;
@@ -243,11 +271,11 @@ module oyx_regs
   assign soft_reset_o = soft_reset_q;
 
   // Carry out writes at the end of the access phase
-  assign do_ctrl = access && (access_kind_q == ACC_CTRL);
-  assign do_window = access && (access_kind_q == ACC_WINDOW);
-  assign do_push = access && (access_kind_q == ACC_PUSH);
-  assign do_pop = access && (access_kind_q == ACC_POP);
-  assign do_refused = access && (access_kind_q == ACC_REFUSED);
+  assign do_ctrl = complete && (access_kind_q == ACC_CTRL);
+  assign do_window = complete && (access_kind_q == ACC_WINDOW);
+  assign do_push = complete && (access_kind_q == ACC_PUSH);
+  assign do_pop = complete && (access_kind_q == ACC_POP);
+  assign do_refused = complete && (access_kind_q == ACC_REFUSED);
   assign do_flush = do_ctrl && (apb_pwdata_i[CtrlFlushBit] || apb_pwdata_i[CtrlSoftResetBit]);
   assign do_soft_reset = do_ctrl && apb_pwdata_i[CtrlSoftResetBit];
 
@@ -264,7 +292,7 @@ module oyx_regs
 
   always_comb begin
     irq_status_d = irq_status_q;
-    if (access && (access_kind_q == ACC_IRQ_STATUS)) begin
+    if (complete && (access_kind_q == ACC_IRQ_STATUS)) begin
       irq_status_d = irq_status_q & ~apb_pwdata_i[IrqBits-1:0];
     end
     irq_status_d = irq_status_d | irq_set;
@@ -290,7 +318,7 @@ module oyx_regs
       if (do_ctrl) begin
         enable_q <= apb_pwdata_i[CtrlEnableBit];
       end
-      if (access && (access_kind_q == ACC_IRQ_ENABLE)) begin
+      if (complete && (access_kind_q == ACC_IRQ_ENABLE)) begin
         irq_enable_q <= apb_pwdata_i[IrqBits-1:0];
       end
       soft_reset_active_q <= soft_reset_active_d;
@@ -342,6 +370,7 @@ module oyx_regs
       .flush_i     (do_flush),
       .enable_i    (enable_q),
       .level_o     (desc_level),
+      .safe_row_o  (safe_row),
       .desc_valid_o(desc_valid_o),
       .desc_o      (desc_o),
       .desc_ready_i(desc_ready_i)
@@ -378,5 +407,10 @@ module oyx_regs
   `OYX_ASSERT(jobs_within_limit_a, jobs_active_i <= JobsW'(NumSlots))
   `OYX_ASSERT_NEVER(setup_without_access_a, access_pending_q && !(apb_psel_i && apb_penable_i))
   `OYX_ASSERT_NEVER(clear_outside_soft_reset_a, clear_q && !soft_reset_active_q)
+
+  // Wait states
+  `OYX_ASSERT(wait_only_for_window_a,
+              !waiting || (access_kind_q == ACC_WINDOW) || (access_kind_q == ACC_PUSH))
+  `OYX_ASSERT(wait_bounded_a, waiting [* 6] |=> !waiting)
 
 endmodule

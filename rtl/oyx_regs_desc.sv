@@ -14,21 +14,27 @@ module oyx_regs_desc
     input  logic                     flush_i,
     input  logic                     enable_i,
     output logic        [LevelW-1:0] level_o,
+    output logic        [       3:0] safe_row_o,
     output logic                     desc_valid_o,
     output desc_entry_t              desc_o,
     input  logic                     desc_ready_i
 );
 
-  localparam int unsigned EntryW = DescWords * 32;
+  localparam int unsigned RowW = 64;
+  localparam int unsigned RowsPerEntry = DescWords * 32 / RowW;
+  localparam int unsigned RowIndexW = $clog2(RowsPerEntry);
+  localparam int unsigned RamDepth = QueueDepth * RowsPerEntry;
+  localparam logic [RowIndexW-1:0] LastRow = RowIndexW'(RowsPerEntry - 1);
 
   typedef enum logic [1:0] {
     STAGE_EMPTY,
     STAGE_READ,
+    STAGE_LAST,
     STAGE_FULL
   } stage_e;
 
   // Window, which keeps every word until it is written again
-  desc_raw_t window_q;
+  logic [RowsPerEntry-1:0][RowW-1:0] window_q;
 
   // Queue pointers
   logic [QueueW-1:0] head_q;
@@ -36,43 +42,77 @@ module oyx_regs_desc
   logic [LevelW-1:0] level_q;
   logic [QueueDepth-1:0] flushed_q, flushed_d;
 
+  // Copy of the window into the tail entry
+  logic copy_busy_q, copy_busy_d;
+  logic [RowIndexW-1:0] copy_row_q;
+  logic [QueueW-1:0] copy_entry_q;
+
   // Staging register
   stage_e stage_q, stage_d;
-  desc_raw_t stage_words_q;
+  logic [RowIndexW-1:0] fetch_row_q;
+  logic [RowIndexW-1:0] capture_row;
+  logic [RowsPerEntry-1:0][RowW-1:0] stage_rows_q;
   logic stage_flushed_q, stage_flushed_d;
   logic offer_hold_q;
 
   logic fetch;
+  logic ram_read;
   logic pop;
-  logic [EntryW-1:0] ram_rdata;
+  logic [RowW-1:0] ram_rdata;
 
-  // Write the window into the tail entry on a push, read the head into the staging register
-  assign fetch = (stage_q == STAGE_EMPTY) && (level_q != '0);
+  // Copy one row per cycle, starting in the cycle after the push
+  assign copy_busy_d = push_i || (copy_busy_q && (copy_row_q != LastRow));
 
-  oyx_ram_1r1w #(
-      .Depth (QueueDepth),
-      .Width (EntryW),
-      .Slices(1)
-  ) u_ram (
-      .clk_i  (clk_i),
-      .we_i   (push_i),
-      .waddr_i(tail_q),
-      .wdata_i(window_q),
-      .re_i   (fetch),
-      .raddr_i(head_q),
-      .rdata_o(ram_rdata)
-  );
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      copy_busy_q  <= 1'b0;
+      copy_row_q   <= '0;
+      copy_entry_q <= '0;
+    end else begin
+      copy_busy_q <= copy_busy_d;
+      if (push_i) begin
+        copy_row_q   <= '0;
+        copy_entry_q <= tail_q;
+      end else if (copy_busy_q) begin
+        copy_row_q <= copy_row_q + 1'b1;
+      end
+    end
+  end
+
+  // Let a transfer write window row k at the end of the next cycle only if the copy has taken
+  // row k by then. The copy reads the row before the write changes it, so the same edge is safe.
+  assign safe_row_o = copy_busy_q ? 4'(copy_row_q) + 4'd1 : 4'(RowsPerEntry);
 
   always_ff @(posedge clk_i) begin
     if (win_wr_i) begin
-      window_q[win_word_i] <= win_data_i;
+      window_q[win_word_i[3:1]][win_word_i[0]*32+:32] <= win_data_i;
     end
   end
+
+  // Fetch the head once its rows are copied. A fetch of the entry still being copied may trail
+  // the copy by one row, because both advance one row per cycle.
+  assign fetch = (stage_q == STAGE_EMPTY) && (level_q != '0)
+      && (!copy_busy_q || (level_q != LevelW'(1)) || (copy_row_q != '0));
+  assign ram_read = fetch || (stage_q == STAGE_READ);
+
+  oyx_ram_1r1w #(
+      .Depth (RamDepth),
+      .Width (RowW),
+      .Slices(1)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .we_i   (copy_busy_q),
+      .waddr_i({copy_entry_q, copy_row_q}),
+      .wdata_i(window_q[copy_row_q]),
+      .re_i   (ram_read),
+      .raddr_i({head_q, fetch_row_q}),
+      .rdata_o(ram_rdata)
+  );
 
   // Offer the staged head. An offer stays up when ENABLE is cleared, because valid may not drop
   // before ready.
   assign desc_valid_o = (stage_q == STAGE_FULL) && (enable_i || stage_flushed_q || offer_hold_q);
-  assign desc_o.words = stage_words_q;
+  assign desc_o.words = stage_rows_q;
   assign desc_o.flushed = stage_flushed_q;
   assign pop = desc_valid_o && desc_ready_i;
   assign level_o = level_q;
@@ -88,7 +128,7 @@ module oyx_regs_desc
     end
   end
 
-  // Stage the head entry
+  // Stage the head entry, reading rows 0 to 7 and capturing each one a cycle later
   always_comb begin
     stage_d = stage_q;
     stage_flushed_d = stage_flushed_q;
@@ -101,6 +141,11 @@ module oyx_regs_desc
         end
       end
       STAGE_READ: begin
+        if (fetch_row_q == LastRow) begin
+          stage_d = STAGE_LAST;
+        end
+      end
+      STAGE_LAST: begin
         stage_d = STAGE_FULL;
       end
       STAGE_FULL: begin
@@ -125,6 +170,7 @@ module oyx_regs_desc
       level_q <= '0;
       flushed_q <= '0;
       stage_q <= STAGE_EMPTY;
+      fetch_row_q <= '0;
       stage_flushed_q <= 1'b0;
       offer_hold_q <= 1'b0;
     end else begin
@@ -133,14 +179,19 @@ module oyx_regs_desc
       level_q <= level_q + LevelW'(push_i) - LevelW'(pop);
       flushed_q <= flushed_d;
       stage_q <= stage_d;
+      if (ram_read) begin
+        fetch_row_q <= fetch_row_q + 1'b1;
+      end
       stage_flushed_q <= stage_flushed_d;
       offer_hold_q <= desc_valid_o && !desc_ready_i;
     end
   end
 
+  assign capture_row = fetch_row_q - 1'b1;
+
   always_ff @(posedge clk_i) begin
-    if (stage_q == STAGE_READ) begin
-      stage_words_q <= ram_rdata;
+    if ((stage_q == STAGE_READ) || (stage_q == STAGE_LAST)) begin
+      stage_rows_q[capture_row] <= ram_rdata;
     end
   end
 
@@ -150,6 +201,18 @@ module oyx_regs_desc
   `OYX_ASSERT_NEVER(window_write_when_full_a, win_wr_i && (level_q == LevelW'(QueueDepth)))
   `OYX_ASSERT_NEVER(pop_when_empty_a, desc_valid_o && (level_q == '0))
   `OYX_ASSERT(pointers_match_level_a, QueueW'(tail_q - head_q) == level_q[QueueW-1:0])
+  `OYX_ASSERT(stage_needs_entry_a, (stage_q == STAGE_EMPTY) || (level_q != '0))
+  `OYX_ASSERT(fetch_row_idle_a, (stage_q == STAGE_READ) || (fetch_row_q == '0))
   `OYX_ASSERT_STABLE(desc_stable_a, desc_valid_o, desc_ready_i, desc_o.words)
+
+  // Copy invariants
+  `OYX_ASSERT_NEVER(push_during_copy_a, push_i && copy_busy_q && (copy_row_q != LastRow))
+  `OYX_ASSERT_NEVER(window_row_overtakes_copy_a,
+                    win_wr_i && copy_busy_q && (win_word_i[3:1] > copy_row_q))
+  `OYX_ASSERT(copy_entry_is_newest_a,
+              !copy_busy_q || (level_q != '0) && (copy_entry_q == QueueW'(tail_q - 1'b1)))
+  `OYX_ASSERT_NEVER(
+      read_ahead_of_copy_a,
+      ram_read && copy_busy_q && (head_q == copy_entry_q) && (fetch_row_q >= copy_row_q))
 
 endmodule
