@@ -83,7 +83,7 @@ module oyx_regs
   logic pslverr_q;
   logic pready_q, pready_d;
   logic [3:0] window_word_q;
-  logic [2:0] window_row_q;
+  logic [2:0] wait_row;
 
   // Control and status
   logic enable_q;
@@ -216,6 +216,8 @@ module oyx_regs
 
   // Hold a window write or a push while the copy of the previous push still needs the window
   // rows it would change. A push needs the last row, so it waits for the whole copy.
+  assign wait_row = (access_kind_q == ACC_PUSH) ? '1 : window_word_q[3:1];
+
   always_comb begin
     window_wait = 1'b0;
     if (setup) begin
@@ -223,7 +225,7 @@ module oyx_regs
           && ((write_kind == ACC_WINDOW) || (write_kind == ACC_PUSH))
           && (4'(window_row) > safe_row);
     end else if (waiting) begin
-      window_wait = 4'(window_row_q) > safe_row;
+      window_wait = 4'(wait_row) > safe_row;
     end
   end
 
@@ -238,7 +240,6 @@ module oyx_regs
       prdata_q <= '0;
       pslverr_q <= 1'b0;
       window_word_q <= '0;
-      window_row_q <= '0;
       abort_q <= 1'b0;
       soft_reset_q <= 1'b0;
     end else begin
@@ -251,7 +252,6 @@ module oyx_regs
         prdata_q <= apb_pwrite_i ? '0 : read_data;
         pslverr_q <= !mapped || partial_write || (apb_pwrite_i && write_error);
         window_word_q <= addr[5:2];
-        window_row_q <= window_row;
         if (apb_pwrite_i && !partial_write && (write_kind == ACC_CTRL)) begin
           abort_q <= apb_pwdata_i[CtrlAbortBit];
           soft_reset_q <= apb_pwdata_i[CtrlSoftResetBit];
@@ -397,20 +397,92 @@ module oyx_regs
   logic unused;
   assign unused = ^{apb_pprot_i, apb_paddr_i[1:0], cmpl_out_valid};
 
-  // Queue and protocol invariants
+  // Count entries by where they are, and consecutive wait states, for the checks below
+`ifndef SYNTHESIS
+  logic [LevelW-1:0] queued_q;
+  logic [LevelW-1:0] with_job_q;
+  logic [LevelW-1:0] posted_q;
+  logic [LevelW+1:0] located;
+  logic [3:0] wait_count_q;
+  logic take;
+  logic push_write;
+  logic pop_write;
+  logic window_write;
+  logic push_kind;
+  logic copy_kind;
+
+  assign take = desc_valid_o && desc_ready_i;
+  assign located = (LevelW + 2)'(queued_q) + (LevelW + 2)'(with_job_q) + (LevelW + 2)'(posted_q);
+  assign push_write = apb_pwrite_i && !partial_write && (addr == RegDescPush);
+  assign pop_write = apb_pwrite_i && !partial_write && (addr == RegCmplPop);
+  assign window_write = apb_pwrite_i && !partial_write
+      && (addr[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6]);
+  assign push_kind = (access_kind_q == ACC_PUSH) || (access_kind_q == ACC_REFUSED);
+  assign copy_kind = (access_kind_q == ACC_WINDOW) || (access_kind_q == ACC_PUSH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      with_job_q <= '0;
+      posted_q <= '0;
+      wait_count_q <= '0;
+    end else begin
+      queued_q <= queued_q + LevelW'(do_push) - LevelW'(take);
+      with_job_q <= with_job_q + LevelW'(take) - LevelW'(cmpl_valid_i);
+      posted_q <= posted_q + LevelW'(cmpl_valid_i) - LevelW'(do_pop);
+      wait_count_q <= waiting ? wait_count_q + 1'b1 : '0;
+    end
+  end
+`endif
+
+  // Entry reservation
   `OYX_ASSERT(entries_in_range_a, entries_q <= FullLevel)
+  `OYX_ASSERT(entries_conserved_a, (LevelW + 2)'(entries_q) == located)
+  `OYX_ASSERT(desc_level_counts_queued_a, desc_level == queued_q)
+  `OYX_ASSERT(cmpl_level_counts_posted_a, cmpl_level == posted_q)
+  `OYX_ASSERT(with_job_in_range_a, with_job_q <= FullLevel)
   `OYX_ASSERT_NEVER(push_at_full_a, do_push && (entries_q == FullLevel))
+  `OYX_ASSERT_NEVER(push_in_soft_reset_a, do_push && soft_reset_active_q)
   `OYX_ASSERT_NEVER(pop_when_empty_a, do_pop && (cmpl_level == '0))
   `OYX_ASSERT_NEVER(record_lost_a, cmpl_valid_i && !cmpl_in_ready)
-  `OYX_ASSERT(levels_within_entries_a,
-              ((LevelW + 1)'(desc_level) + (LevelW + 1)'(cmpl_level)) <= (LevelW + 1)'(entries_q))
   `OYX_ASSERT(jobs_within_limit_a, jobs_active_i <= JobsW'(NumSlots))
-  `OYX_ASSERT_NEVER(setup_without_access_a, access_pending_q && !(apb_psel_i && apb_penable_i))
+  `OYX_ASSERT(clear_when_drained_a, clear_q |-> (desc_level == '0) && (with_job_q == '0))
   `OYX_ASSERT_NEVER(clear_outside_soft_reset_a, clear_q && !soft_reset_active_q)
 
-  // Wait states
-  `OYX_ASSERT(wait_only_for_window_a,
-              !waiting || (access_kind_q == ACC_WINDOW) || (access_kind_q == ACC_PUSH))
-  `OYX_ASSERT(wait_bounded_a, waiting [* 6] |=> !waiting)
+  // Decisions of the setup phase
+  `OYX_ASSERT(pending_follows_transfer_a, access_pending_q == $past(rst_ni && (setup || waiting)))
+  `OYX_ASSERT_NEVER(setup_without_access_a, access_pending_q && !(apb_psel_i && apb_penable_i))
+  `OYX_ASSERT(kind_only_in_access_a, access_pending_q || (access_kind_q == ACC_NONE))
+  `OYX_ASSERT(partial_write_refused_a,
+              access_pending_q && partial_write |-> (access_kind_q == ACC_NONE) && pslverr_q)
+  `OYX_ASSERT(
+      push_decision_a,
+      access_pending_q && push_write |-> push_kind && ((access_kind_q == ACC_PUSH) != pslverr_q))
+  `OYX_ASSERT(pop_decision_a,
+              access_pending_q && pop_write |-> (access_kind_q == ACC_POP) != pslverr_q)
+  `OYX_ASSERT(refused_pop_when_empty_a,
+              access_pending_q && pop_write && pslverr_q |-> cmpl_level == '0)
+  `OYX_ASSERT(
+      push_accepted_when_free_a,
+      complete && push_write && (entries_q != FullLevel) && !soft_reset_active_q |-> !pslverr_q)
+  `OYX_ASSERT(pop_accepted_when_posted_a,
+              complete && pop_write && (cmpl_level != '0) |-> !pslverr_q)
+  `OYX_ASSERT(push_kind_at_push_a, push_kind |-> push_write)
+  `OYX_ASSERT(pop_kind_at_pop_a, (access_kind_q == ACC_POP) |-> pop_write)
+  `OYX_ASSERT(window_kind_at_window_a, (access_kind_q == ACC_WINDOW) |-> window_write)
+  `OYX_ASSERT(copy_kind_accepted_a, copy_kind |-> !pslverr_q)
+  `OYX_ASSERT(push_kind_allowed_a,
+              (access_kind_q == ACC_PUSH) |-> (entries_q != FullLevel) && !soft_reset_active_q)
+  `OYX_ASSERT(refused_kind_blocked_a,
+              (access_kind_q == ACC_REFUSED) |-> (entries_q == FullLevel) || soft_reset_active_q)
+  `OYX_ASSERT(pop_kind_allowed_a, (access_kind_q == ACC_POP) |-> cmpl_level != '0)
+  `OYX_ASSERT(window_kind_allowed_a, (access_kind_q == ACC_WINDOW) |-> desc_level != FullLevel)
+
+  // Wait states, where safe_row is the copy row plus one while a copy runs
+  `OYX_ASSERT(wait_only_for_window_a, waiting |-> copy_kind)
+  `OYX_ASSERT(wait_behind_copy_a, waiting |-> (safe_row != 4'd8) && (4'(wait_row) >= safe_row))
+  `OYX_ASSERT(wait_count_behind_copy_a, waiting |-> safe_row >= wait_count_q + 4'd2)
+  `OYX_ASSERT(complete_after_copy_a, complete && copy_kind |-> 4'(wait_row) < safe_row)
+  `OYX_ASSERT(wait_bounded_a, wait_count_q <= 4'd6)
 
 endmodule
