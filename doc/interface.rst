@@ -285,7 +285,8 @@ not been popped. It is the sum of DESC_LEVEL, JOBS_ACTIVE and CMPL_LEVEL
 apart from the cycles in which a descriptor passes from the queue to the job
 side. Note that a read whose setup cycle is the cycle in which a record is
 posted counts that descriptor in none of the three fields, because the job
-side releases it one cycle before the record enters the completion queue. An invalid or flushed descriptor stays in the queue, and counts in
+side releases it one cycle before the record enters the completion queue.
+An invalid or flushed descriptor stays in the queue, and counts in
 DESC_LEVEL, until every earlier record has been posted, so descriptors behind
 it start only after that.
 
@@ -340,7 +341,8 @@ takes two words per cycle, DESC0 and DESC1 in the first cycle and DESC14 and
 DESC15 in the eighth. A write to DESCn completes no earlier than the cycle
 that copies DESCn, and the next push completes no earlier than the eighth
 cycle. Until then apb_pready_o is held low in the access phase of that
-transfer. A push issued right after the previous one gets 6 wait states,
+transfer. A write that completes in the cycle that copies its word does not
+change the descriptor being pushed. A push issued right after the previous one gets 6 wait states,
 which is the most that any transfer gets. If you write DESC0 to DESC15 in
 order after a push, no write waits. A transfer refused with PSLVERR and a
 window write ignored because the queue is full never wait.
@@ -648,4 +650,5 @@ Requests that meet
    * - DESC window write while the queue holds 16 descriptors
      - The write is ignored and the following push is refused
    * - DESC window write or DESC_PUSH while the previous push is copied
-     - The transfer waits until the copy has taken the words it changes
+     - The transfer waits until the copy has taken the word it writes, or
+       the whole window for a push
