@@ -283,12 +283,11 @@ STATUS
 ENTRIES holds, in bits 4:0, the number of descriptors pushed whose record has
 not been popped. It is the sum of DESC_LEVEL, JOBS_ACTIVE and CMPL_LEVEL
 apart from the cycles in which a descriptor passes from the queue to the job
-side. Note that a read whose setup cycle is the cycle in which a record is
-posted counts that descriptor in none of the three fields, because the job
-side releases it one cycle before the record enters the completion queue.
-An invalid or flushed descriptor stays in the queue, and counts in
-DESC_LEVEL, until every earlier record has been posted, so descriptors behind
-it start only after that.
+side. A descriptor counts in JOBS_ACTIVE, or in DESC_LEVEL if it never
+started, up to and including the cycle in which its record is posted, and
+in CMPL_LEVEL from the next cycle. An invalid or flushed descriptor stays in
+the queue, and counts in DESC_LEVEL, until every earlier record has been
+posted, so descriptors behind it start only after that.
 
 IRQ_STATUS and IRQ_ENABLE
 ~~~~~~~~~~~~~~~~~~~~~~~~~

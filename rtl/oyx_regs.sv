@@ -123,6 +123,11 @@ module oyx_regs
   cmpl_t cmpl_head;
   logic [LevelW-1:0] cmpl_level;
   logic [LevelW-1:0] cmpl_level_next;
+  logic posting_started;
+  logic posting_queued;
+  logic [LevelW-1:0] desc_shown;
+  logic [JobsW-1:0] jobs_shown;
+  logic busy;
   cmpl_t cmpl_window;
   logic [CmplWords-1:0][31:0] cmpl_words;
 
@@ -139,6 +144,16 @@ module oyx_regs
 
   // Show the oldest record as it stands in the setup cycle
   assign cmpl_window = (cmpl_level != '0) ? cmpl_head : '0;
+
+  // Count a record on its way into the completion queue where its descriptor was, because the
+  // job side releases the descriptor a cycle before the record arrives. Only a descriptor that
+  // never started completes as FLUSHED or INVALID_DESCRIPTOR.
+  assign posting_queued = cmpl_valid_i
+      && ((cmpl_i.status == STATUS_FLUSHED) || (cmpl_i.status == STATUS_INVALID_DESCRIPTOR));
+  assign posting_started = cmpl_valid_i && !posting_queued;
+  assign desc_shown = desc_level + LevelW'(posting_queued);
+  assign jobs_shown = jobs_active_i + JobsW'(posting_started);
+  assign busy = (jobs_active_i != '0) || posting_started;
 
   // Lay out the record as words
   always_comb begin
@@ -175,10 +190,10 @@ module oyx_regs
           write_kind = ACC_CTRL;
         end
         RegStatus: begin
-          read_data[StatusBusyBit] = jobs_active_i != '0;
+          read_data[StatusBusyBit] = busy;
           read_data[StatusSoftResetBit] = soft_reset_active_q;
-          read_data[StatusDescLevelLsb+:LevelW] = desc_level;
-          read_data[StatusJobsLsb+:JobsW] = jobs_active_i;
+          read_data[StatusDescLevelLsb+:LevelW] = desc_shown;
+          read_data[StatusJobsLsb+:JobsW] = jobs_shown;
           read_data[StatusCmplLevelLsb+:LevelW] = cmpl_level;
         end
         RegIrqStatus: begin
@@ -354,7 +369,7 @@ module oyx_regs
       perf_qr_busy_q <= '0;
       perf_eq_busy_q <= '0;
     end else begin
-      perf_cycles_q  <= perf_cycles_q + CountW'(jobs_active_i != '0);
+      perf_cycles_q  <= perf_cycles_q + CountW'(busy);
       perf_qr_busy_q <= perf_qr_busy_q + CountW'(qr_busy_i);
       perf_eq_busy_q <= perf_eq_busy_q + CountW'(eq_busy_i);
     end
@@ -445,7 +460,8 @@ module oyx_regs
   `OYX_ASSERT_NEVER(push_in_soft_reset_a, do_push && soft_reset_active_q)
   `OYX_ASSERT_NEVER(pop_when_empty_a, do_pop && (cmpl_level == '0))
   `OYX_ASSERT_NEVER(record_lost_a, cmpl_valid_i && !cmpl_in_ready)
-  `OYX_ASSERT(jobs_within_limit_a, jobs_active_i <= JobsW'(NumSlots))
+  `OYX_ASSERT(jobs_within_limit_a, jobs_shown <= JobsW'(NumSlots))
+  `OYX_ASSERT(desc_shown_in_range_a, desc_shown <= FullLevel)
   `OYX_ASSERT(clear_when_drained_a, clear_q |-> (desc_level == '0) && (with_job_q == '0))
   `OYX_ASSERT_NEVER(clear_outside_soft_reset_a, clear_q && !soft_reset_active_q)
 
