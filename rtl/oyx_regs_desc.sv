@@ -210,7 +210,7 @@ module oyx_regs_desc
   `OYX_ASSERT_NEVER(window_row_overtakes_copy_a,
                     win_wr_i && copy_busy_q && (win_word_i[3:1] > copy_row_q))
   `OYX_ASSERT(copy_entry_is_newest_a,
-              !copy_busy_q || (level_q != '0) && (copy_entry_q == QueueW'(tail_q - 1'b1)))
+              copy_busy_q |-> (level_q != '0) && (copy_entry_q == QueueW'(tail_q - 1'b1)))
   `OYX_ASSERT_NEVER(
       read_ahead_of_copy_a,
       ram_read && copy_busy_q && (head_q == copy_entry_q) && (fetch_row_q >= copy_row_q))
