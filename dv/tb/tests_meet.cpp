@@ -358,14 +358,11 @@ TB_TEST(meet_perf_clear, 4000000) {
   }
   const uint64_t post = probe.post;
   const uint64_t early = probe.push + (post - probe.push) / 4;
-  env.log.info(fmt("the record is posted at the edge of cycle %llu; PERF_CYCLES without a clear "
-                   "is %u",
+  env.log.info(fmt("BUSY ends with the posting at cycle %llu; PERF_CYCLES without a clear is %u",
                    static_cast<unsigned long long>(post), probe.counters[0]));
 
-  // STATUS around the posting. The job side releases the job one cycle before the record is
-  // posted, and a read returns the state of its setup cycle. The read whose access phase
-  // follows the posting cycle sees the job in no field and BUSY clear, and the next one sees
-  // the record in CMPL_LEVEL.
+  // STATUS around the posting. A read returns the state of its setup cycle, so the record
+  // shows in CMPL_LEVEL from the read whose access phase is two cycles after the posting.
   for (const int offset : {-1, 0, 1, 2, 3}) {
     const uint64_t at = post + offset;
     Outcome out;
@@ -374,27 +371,24 @@ TB_TEST(meet_perf_clear, 4000000) {
     env.log.info(fmt("STATUS with its access phase at %s from the posting reads 0x%08x",
                      edge_text(at, post).c_str(), out.status));
     const int jobs = status_jobs_active(out.status);
-    const int want_jobs = offset <= 0 ? 1 : 0;
-    const int want_records = offset >= 2 ? 1 : 0;
-    const char* where = want_jobs     ? "JOBS_ACTIVE with BUSY set"
-                        : want_records ? "CMPL_LEVEL with BUSY clear"
-                                       : "neither JOBS_ACTIVE nor CMPL_LEVEL, with BUSY clear";
-    if (jobs != want_jobs || status_cmpl_level(out.status) != want_records ||
+    const int want_jobs = offset <= 1 ? 1 : 0;
+    if (jobs != want_jobs || status_cmpl_level(out.status) != 1 - want_jobs ||
         (out.status & OYX_STATUS_BUSY) != static_cast<uint32_t>(want_jobs)) {
       env.log.error(fmt("STATUS at %s from the posting reads 0x%08x, expected the job in %s",
-                        edge_text(at, post).c_str(), out.status, where));
+                        edge_text(at, post).c_str(), out.status,
+                        want_jobs ? "JOBS_ACTIVE with BUSY set" : "CMPL_LEVEL with BUSY clear"));
     }
   }
 
   // Clear with the access phase in cycle `at`. The count of that cycle is lost, so PERF_CYCLES
-  // counts the busy cycles from at + 1 up to the cycle before the posting.
+  // counts the busy cycles from at + 1 up to and including the posting cycle.
   std::vector<Outcome> outcomes;
-  const std::vector<uint64_t> edges = {early, early + 1, post - 2, post - 1, post, post + 1};
+  const std::vector<uint64_t> edges = {early, early + 1, post - 1, post, post + 1};
   for (const uint64_t at : edges) {
     Outcome out;
     replay(env, fmt("PERF_CLEAR at %s from the posting", edge_text(at, post).c_str()),
            scenario(static_cast<int64_t>(at), false, out));
-    const uint32_t want = at + 1 < post ? static_cast<uint32_t>(post - 1 - at) : 0;
+    const uint32_t want = at < post ? static_cast<uint32_t>(post - at) : 0;
     if (out.post != post) {
       env.log.error(fmt("the run did not repeat the probe: posting at %llu, probe %llu",
                         static_cast<unsigned long long>(out.post),
