@@ -330,23 +330,17 @@ namespace {
 
 // Poll STATUS until every record is posted, without popping. While the killed job
 // drains, exactly the flushed descriptors are queued and only the killed job is active.
-// The job side releases the killed job one cycle before its record is posted, so one read
-// can see it in neither level.
 void expect_flush_drain(Env& env, int flushed, uint32_t flags) {
   const uint32_t draining = status_word(flushed, 1, 0) | flags;
-  const uint32_t released = status_word(flushed, 0, 0) | flags;
   bool reported = false;
-  int released_reads = 0;
   wait_status(
       env,
       [&](uint32_t status) {
         const int jobs = status_jobs_active(status);
         const int cmpl = status_cmpl_level(status);
         const int due = status_desc_level(status) + cmpl;
-        released_reads += status == released ? 1 : 0;
-        const bool gap = status == released && released_reads == 1;
         const bool wrong = jobs > 1 || (jobs == 1 && status != draining) ||
-                           (jobs == 0 && !gap && (cmpl == 0 || due > flushed + 1));
+                           (jobs == 0 && (cmpl == 0 || due > flushed + 1));
         if (wrong && !reported) {
           reported = true;
           env.log.error(fmt("STATUS reads 0x%08x while %d flushed descriptors wait for the killed "
