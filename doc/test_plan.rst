@@ -335,7 +335,7 @@ then replays the run with the other request placed around that cycle.
      - ``reg_window_keep``, ``reg_overflow``
      - ``meet_window_write_full``
    * - ABORT or SOFT_RESET in the cycle a job starts
-     - ``meet_abort_start``, ``meet_soft_reset_start`` (known issues)
+     - ``meet_abort_start``, ``meet_soft_reset_start``
      - ``meet_abort_start``, ``meet_soft_reset_start``
    * - Several clients requesting the reciprocal unit
      - Every job test
