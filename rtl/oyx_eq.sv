@@ -38,6 +38,11 @@ module oyx_eq
   localparam int unsigned ShiftW = 6;
   localparam int unsigned CreditW = 6;
   localparam int unsigned MacStages = 5;
+
+  // Every item between the issue stage and the output FIFO owns a FIFO entry:
+  // the read stage, the MAC stages and one cycle for the returned credit
+  localparam int unsigned OutDepth = MacStages + 3;
+  localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
   localparam logic [ReW-1:0] LastRe = ReW'(RePerPrb - 1);
 
   // Shift of the equalizer sum for a row exponent X is 15 - X, limited to
@@ -50,29 +55,14 @@ module oyx_eq
     PHASE_SYMBOL = 1'b1
   } phase_e;
 
-  // Item fields that travel with the datapath
+  // Item fields that travel with the datapath, the symbols still zero
   typedef struct packed {
-    item_kind_e              kind;
-    slot_t                   slot;
-    logic                    eoj;
-    logic                    blk_last;
-    logic                    re_last;
-    logic [PrbW-1:0]         prb;
-    logic [SymW-1:0]         sym;
-    logic                    occ;
-    logic [ReW-1:0]          re;
-    logic [1:0]              lpair;
-    logic                    two_layers;
-    logic [1:0][WeightW-1:0] value;
-    logic                    singular;
-    logic                    floored;
-    logic                    mac;
+    eq_item_t item;
+    logic     mac;
   } meta_t;
 
   // Fields needed only while the RAM reads are in flight
   typedef struct packed {
-    fbuf_rd_addr_t          fbuf_addr;
-    logic [IqAddrW-1:0]     iq_addr;
     logic [2:0]             offset;
     logic [MaxM-1:0]        ant_mask;
     logic [1:0][ShiftW-1:0] shift;
@@ -133,10 +123,8 @@ module oyx_eq
   logic        [  MacStages-1:0] pipe_valid_q;
   meta_t       [  MacStages-1:0] pipe_meta_d;
   meta_t       [  MacStages-1:0] pipe_meta_q;
-  logic                          out_valid_d;
-  logic                          out_valid_q;
-  eq_item_t                      out_item_d;
-  eq_item_t                      out_item_q;
+  logic        [  OutLevelW-1:0] pending_d;
+  logic        [  OutLevelW-1:0] pending_q;
   logic        [    CreditW-1:0] credit_d;
   logic        [    CreditW-1:0] credit_q;
   logic                          release_d;
@@ -149,7 +137,6 @@ module oyx_eq
   // Only the shape fields of the job context are used
   job_ctx_t                      ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          advance;
   logic                          accept;
   logic                          issue;
   logic                          can_issue;
@@ -169,11 +156,15 @@ module oyx_eq
   read_t                         issue_ctl;
   cplx16_t     [            1:0] mac_x;
   meta_t                         last_meta;
+  logic                          out_push;
+  logic                          out_ready;
+  eq_item_t                      out_item;
+  logic                          out_pop;
+  logic        [  OutLevelW-1:0] out_level;
 
   // Shape of the job of the offered pair
   assign ctx = ctx_i[pair_i.pair.slot];
 
-  assign advance = !out_valid_q || item_ready_i;
   assign pair_ready_o = !active_q;
   assign accept = pair_valid_i && pair_ready_o;
 
@@ -209,7 +200,9 @@ module oyx_eq
     end
   end
 
-  assign issue = can_issue && advance && !clear_i;
+  // Issue only with a free entry in the output FIFO, so nothing behind the
+  // issue stage ever waits
+  assign issue = can_issue && (pending_q < OutLevelW'(OutDepth)) && !clear_i;
 
   // Look up the per-layer values of the current layer pair
   always_comb begin
@@ -220,48 +213,48 @@ module oyx_eq
 
   // Build the item fields
   always_comb begin
-    issue_meta            = '0;
-    issue_meta.slot       = pair_q.pair.slot;
-    issue_meta.prb        = pair_q.pair.prb + PrbW'(task_q && !two_occ_q);
-    issue_meta.occ        = two_occ_q && cur_task;
-    issue_meta.lpair      = lpair_q;
-    issue_meta.two_layers = two_layers;
+    issue_meta                 = '0;
+    issue_meta.item.slot       = pair_q.pair.slot;
+    issue_meta.item.prb        = pair_q.pair.prb + PrbW'(task_q && !two_occ_q);
+    issue_meta.item.occ        = two_occ_q && cur_task;
+    issue_meta.item.lpair      = lpair_q;
+    issue_meta.item.two_layers = two_layers;
 
     if (phase_q == PHASE_SINR) begin
-      issue_meta.kind     = ITEM_SINR;
-      issue_meta.blk_last = lpair_done;
-      issue_meta.singular = fbuf_singular_i[pair_q.bank][task_q];
-      issue_meta.floored  = fbuf_floored_i[pair_q.bank][task_q];
+      issue_meta.item.kind     = ITEM_SINR;
+      issue_meta.item.blk_last = lpair_done;
+      issue_meta.item.singular = fbuf_singular_i[pair_q.bank][task_q];
+      issue_meta.item.floored  = fbuf_floored_i[pair_q.bank][task_q];
       if (!pair_q.pair.killed) begin
-        issue_meta.value[0] = WeightW'(info[0].report);
-        issue_meta.value[1] = two_layers ? WeightW'(info[1].report) : '0;
+        issue_meta.item.report[0] = info[0].report;
+        if (two_layers) begin
+          issue_meta.item.report[1] = info[1].report;
+        end
       end
     end else begin
-      issue_meta.kind     = ITEM_SYMBOL;
-      issue_meta.sym      = sym_q;
-      issue_meta.re       = re_q;
-      issue_meta.re_last  = lpair_done;
-      issue_meta.blk_last = block_end;
-      issue_meta.eoj      = block_end && sym_done && prb_done && pair_q.pair.eoj;
-      issue_meta.mac      = !pair_q.pair.killed;
+      issue_meta.item.kind     = ITEM_SYMBOL;
+      issue_meta.item.sym      = sym_q;
+      issue_meta.item.re       = re_q;
+      issue_meta.item.re_last  = lpair_done;
+      issue_meta.item.blk_last = block_end;
+      issue_meta.item.eoj      = block_end && sym_done && prb_done && pair_q.pair.eoj;
+      issue_meta.mac           = !pair_q.pair.killed;
       if (!pair_q.pair.killed) begin
-        issue_meta.value[0] = info[0].weight;
-        issue_meta.value[1] = two_layers ? info[1].weight : '0;
+        issue_meta.item.weight[0] = info[0].weight;
+        if (two_layers) begin
+          issue_meta.item.weight[1] = info[1].weight;
+        end
       end
     end
   end
 
   // Address the filter rows, the RE's beat and the row exponents
   always_comb begin
-    issue_ctl                    = '0;
-    issue_ctl.fbuf_addr.bank     = pair_q.bank;
-    issue_ctl.fbuf_addr.task_idx = cur_task;
-    issue_ctl.fbuf_addr.lpair    = lpair_q;
-    issue_ctl.iq_addr            = block_base_q + IqAddrW'(beat_index);
-    issue_ctl.offset             = sample_pos_q[2:0];
-    issue_ctl.ant_mask           = ant_mask_q;
-    issue_ctl.pair_last          = block_end && sym_done && prb_done;
-    issue_ctl.free_beats         = block_free ? block_beats_q : '0;
+    issue_ctl            = '0;
+    issue_ctl.offset     = sample_pos_q[2:0];
+    issue_ctl.ant_mask   = ant_mask_q;
+    issue_ctl.pair_last  = block_end && sym_done && prb_done;
+    issue_ctl.free_beats = block_free ? block_beats_q : '0;
     for (int j = 0; j < 2; j++) begin
       logic signed [ExpW+1:0] shift;
       shift = (ExpW + 2)'(ShiftBias) - (ExpW + 2)'(info[j].exp);
@@ -385,71 +378,65 @@ module oyx_eq
     end
   end
 
-  // Advance the pipeline as a whole
+  // Move every item one stage per cycle
   always_comb begin
-    read_valid_d = read_valid_q;
-    read_meta_d  = read_meta_q;
-    read_ctl_d   = read_ctl_q;
-    pipe_valid_d = pipe_valid_q;
-    pipe_meta_d  = pipe_meta_q;
-    out_valid_d  = out_valid_q;
-    out_item_d   = out_item_q;
-
-    if (advance) begin
-      read_valid_d          = issue;
-      read_meta_d           = issue_meta;
-      read_ctl_d            = issue_ctl;
-      pipe_valid_d          = {pipe_valid_q[MacStages-2:0], read_valid_q};
-      pipe_meta_d           = {pipe_meta_q[MacStages-2:0], read_meta_q};
-      out_valid_d           = pipe_valid_q[MacStages-1];
-
-      out_item_d            = '0;
-      out_item_d.kind       = last_meta.kind;
-      out_item_d.slot       = last_meta.slot;
-      out_item_d.eoj        = last_meta.eoj;
-      out_item_d.blk_last   = last_meta.blk_last;
-      out_item_d.re_last    = last_meta.re_last;
-      out_item_d.prb        = last_meta.prb;
-      out_item_d.sym        = last_meta.sym;
-      out_item_d.occ        = last_meta.occ;
-      out_item_d.re         = last_meta.re;
-      out_item_d.lpair      = last_meta.lpair;
-      out_item_d.two_layers = last_meta.two_layers;
-      out_item_d.singular   = last_meta.singular;
-      out_item_d.floored    = last_meta.floored;
-      if (last_meta.kind == ITEM_SINR) begin
-        for (int j = 0; j < 2; j++) begin
-          out_item_d.report[j] = last_meta.value[j][ReportW-1:0];
-        end
-      end else begin
-        out_item_d.weight = last_meta.value;
-        if (last_meta.mac) begin
-          out_item_d.x[0] = mac_x[0];
-          out_item_d.x[1] = last_meta.two_layers ? mac_x[1] : '0;
-        end
-      end
-    end
+    read_valid_d = issue;
+    read_meta_d  = issue_meta;
+    read_ctl_d   = issue_ctl;
+    pipe_valid_d = {pipe_valid_q[MacStages-2:0], read_valid_q};
+    pipe_meta_d  = {pipe_meta_q[MacStages-2:0], read_meta_q};
 
     if (clear_i) begin
       read_valid_d = 1'b0;
       pipe_valid_d = '0;
-      out_valid_d  = 1'b0;
     end
   end
 
+  // Fill in the symbols of the finished item
   assign last_meta = pipe_meta_q[MacStages-1];
+  assign out_push  = pipe_valid_q[MacStages-1];
+
+  always_comb begin
+    out_item = last_meta.item;
+    if (last_meta.mac) begin
+      out_item.x[0] = mac_x[0];
+      out_item.x[1] = last_meta.item.two_layers ? mac_x[1] : '0;
+    end
+  end
+
+  oyx_fifo #(
+      .T    (eq_item_t),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (out_push),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_item),
+      .out_valid_o(item_valid_o),
+      .out_ready_i(item_ready_i),
+      .out_data_o (item_o),
+      .level_o    (out_level)
+  );
+
+  assign out_pop = item_valid_o && item_ready_i;
+
+  // Count the items that hold a FIFO entry
+  always_comb begin
+    pending_d = pending_q + OutLevelW'(issue) - OutLevelW'(out_pop);
+    if (clear_i) begin
+      pending_d = '0;
+    end
+  end
 
   // Free the beats and the bank once their last read is captured
   always_comb begin
     credit_d  = '0;
     release_d = 1'b0;
-    if (advance && read_valid_q) begin
+    if (read_valid_q && !clear_i) begin
       credit_d  = CreditW'(read_ctl_q.free_beats);
       release_d = read_ctl_q.pair_last;
-    end
-    if (clear_i) begin
-      credit_d  = '0;
-      release_d = 1'b0;
     end
   end
 
@@ -469,7 +456,7 @@ module oyx_eq
       avail_q      <= '0;
       read_valid_q <= 1'b0;
       pipe_valid_q <= '0;
-      out_valid_q  <= 1'b0;
+      pending_q    <= '0;
       credit_q     <= '0;
       release_q    <= 1'b0;
       busy_q       <= 1'b0;
@@ -486,7 +473,7 @@ module oyx_eq
       avail_q      <= avail_d;
       read_valid_q <= read_valid_d;
       pipe_valid_q <= pipe_valid_d;
-      out_valid_q  <= out_valid_d;
+      pending_q    <= pending_d;
       credit_q     <= credit_d;
       release_q    <= release_d;
       busy_q       <= busy_d;
@@ -507,28 +494,17 @@ module oyx_eq
     read_meta_q   <= read_meta_d;
     read_ctl_q    <= read_ctl_d;
     pipe_meta_q   <= pipe_meta_d;
-    out_item_q    <= out_item_d;
   end
 
-  // Read the filter rows and the IQ beat, again while stalled, because the
-  // RAMs hold their read data for one cycle only
+  // Read the filter rows and the IQ beat once, at issue
   logic                iq_rd_en;
   logic  [IqAddrW-1:0] iq_rd_addr;
   beat_t               iq_rd_data;
 
-  always_comb begin
-    if (advance) begin
-      fbuf_rd_en_o   = issue && issue_meta.mac;
-      fbuf_rd_addr_o = issue_ctl.fbuf_addr;
-      iq_rd_addr     = issue_ctl.iq_addr;
-    end else begin
-      fbuf_rd_en_o   = read_valid_q && read_meta_q.mac;
-      fbuf_rd_addr_o = read_ctl_q.fbuf_addr;
-      iq_rd_addr     = read_ctl_q.iq_addr;
-    end
-  end
-
-  assign iq_rd_en = fbuf_rd_en_o;
+  assign fbuf_rd_en_o   = issue && issue_meta.mac;
+  assign fbuf_rd_addr_o = '{bank: pair_q.bank, task_idx: cur_task, lpair: lpair_q};
+  assign iq_rd_addr     = block_base_q + IqAddrW'(beat_index);
+  assign iq_rd_en       = fbuf_rd_en_o;
 
   oyx_ram_1r1w #(
       .Depth (IqBufBeats),
@@ -549,7 +525,6 @@ module oyx_eq
   ) u_mac (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .en_i      (advance),
       .coef_i    (fbuf_rd_data_i),
       .beat_i    (iq_rd_data),
       .offset_i  (read_ctl_q.offset),
@@ -558,8 +533,6 @@ module oyx_eq
       .x_o       (mac_x)
   );
 
-  assign item_valid_o   = out_valid_q;
-  assign item_o         = out_item_q;
   assign iq_credit_o    = credit_q;
   assign bank_release_o = release_q;
   assign busy_o         = busy_q;
@@ -600,6 +573,11 @@ module oyx_eq
 
   `OYX_ASSERT(PairHeld, pair_stalled |=> clear_i || (pair_valid_i && $stable(pair_i)))
   `OYX_ASSERT(ItemHeld, item_stalled |=> clear_i || (item_valid_o && $stable(item_o)))
+  `OYX_ASSERT_NEVER(OutputOverflow, out_push && !out_ready)
+  `OYX_ASSERT(PendingInRange, 32'(pending_q) <= OutDepth)
+  `OYX_ASSERT(PendingMatchesItems,
+              32'(pending_q) == 32'(out_level) + 32'(read_valid_q) + $countones(pipe_valid_q))
+  `OYX_ASSERT(ReadOnlyAtIssue, fbuf_rd_en_o |-> issue)
   `OYX_ASSERT(IqBeatNotNoise, iq_beat_valid_i |-> !iq_beat_i.is_noise)
   `OYX_ASSERT(IqBufferNotOverrun, 32'(held_q) <= IqBufBeats)
   `OYX_ASSERT(AvailNotNegative, 32'(avail_q) <= IqBufBeats)

@@ -9,7 +9,6 @@ module oyx_eq_mac
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
-    input  logic                             en_i,
     input  cplx16_t [2*MaxM-1:0]             coef_i,
     input  beat_t                            beat_i,
     input  logic    [       2:0]             offset_i,
@@ -108,12 +107,10 @@ module oyx_eq_mac
 
   // Capture the RAM outputs
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      coef_q    <= coef_i;
-      beat_q    <= beat_i;
-      select_q  <= select_d;
-      shift_a_q <= shift_i;
-    end
+    coef_q    <= coef_i;
+    beat_q    <= beat_i;
+    select_q  <= select_d;
+    shift_a_q <= shift_i;
   end
 
   // Select the samples of one RE
@@ -141,13 +138,11 @@ module oyx_eq_mac
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      rr_q      <= rr_d;
-      ii_q      <= ii_d;
-      ri_q      <= ri_d;
-      ir_q      <= ir_d;
-      shift_b_q <= shift_a_q;
-    end
+    rr_q      <= rr_d;
+    ii_q      <= ii_d;
+    ri_q      <= ri_d;
+    ir_q      <= ir_d;
+    shift_b_q <= shift_a_q;
   end
 
   // Combine the complex products and add antenna pairs
@@ -163,11 +158,9 @@ module oyx_eq_mac
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      pair_re_q <= pair_re_d;
-      pair_im_q <= pair_im_d;
-      shift_c_q <= shift_b_q;
-    end
+    pair_re_q <= pair_re_d;
+    pair_im_q <= pair_im_d;
+    shift_c_q <= shift_b_q;
   end
 
   // Finish the sums
@@ -181,11 +174,9 @@ module oyx_eq_mac
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      acc_re_q  <= acc_re_d;
-      acc_im_q  <= acc_im_d;
-      shift_d_q <= shift_c_q;
-    end
+    acc_re_q  <= acc_re_d;
+    acc_im_q  <= acc_im_d;
+    shift_d_q <= shift_c_q;
   end
 
   // Apply the row exponent
@@ -197,10 +188,8 @@ module oyx_eq_mac
   end
 
   always_ff @(posedge clk_i) begin
-    if (en_i) begin
-      scaled_re_q <= scaled_re_d;
-      scaled_im_q <= scaled_im_d;
-    end
+    scaled_re_q <= scaled_re_d;
+    scaled_im_q <= scaled_im_d;
   end
 
   // Round and saturate
