@@ -269,18 +269,27 @@ the task flags are kept in flops.
 oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
 block's credits after its last read. For each pair it first sends the
 report items of both tasks, then one item per RE and layer pair. An issue
-stage reads two filter rows and one RE of samples, and a read stage and five
-MAC stages follow: the registered RAM outputs, the 16 complex products, two
-stages of adder tree and the row exponent shift. Rounding and saturation
-complete the item as it is written into an 8-entry output FIFO. One RE takes
-ceil(N/2) cycles, so an 8 x 8 PRB of 12 symbols takes 576 cycles of MAC work
-and 585 cycles with its report items and the gap between pairs. A killed
-pair reads no IQ and sends its items without MAC work.
+stage reads two filter rows and one RE of samples, and a read stage and six
+MAC stages follow: the registered RAM outputs, the selected samples with the
+operand sums, the products, two stages of adder tree and the row exponent
+shift. Rounding and saturation complete the item as it is written into a
+9-entry output FIFO. One RE takes ceil(N/2) cycles, so an 8 x 8 PRB of 12
+symbols takes 576 cycles of MAC work and 585 cycles with its report items
+and the gap between pairs. A killed pair reads no IQ and sends its items
+without MAC work.
+
+A complex product of a sample a + jb and a filter entry c + jd takes three
+real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
+part is k1 - k3 and the imaginary part k1 + k2. The 17-bit sums are formed in
+the stage before the products, a + b once per antenna for both layers and
+d - c and c + d once per coefficient, so the 16 complex products take 48
+multipliers of 16 x 17 bits. Every step is exact, and the result is the same
+integer as with four multipliers.
 
 No stage behind the issue stage can stall, and every RAM is read once per
-item. An item is issued only while fewer than 8 items are counted between
+item. An item is issued only while fewer than 9 items are counted between
 the issue stage and the FIFO output, so the FIFO can never overflow and
-item_ready_i reaches the FIFO alone. The eight entries cover the seven
+item_ready_i reaches the FIFO alone. The nine entries cover the eight
 cycles from issue to the FIFO output and the cycle in which a popped entry
 returns its credit, so the equalizer keeps one item per cycle as long as
 demap takes one per cycle.

@@ -37,7 +37,7 @@ module oyx_eq
   localparam int unsigned BlockBeatsW = 4;
   localparam int unsigned ShiftW = 6;
   localparam int unsigned CreditW = 6;
-  localparam int unsigned MacStages = 5;
+  localparam int unsigned MacStages = 6;
 
   // Every item between the issue stage and the output FIFO owns a FIFO entry:
   // the read stage, the MAC stages and one cycle for the returned credit
@@ -521,7 +521,8 @@ module oyx_eq
   );
 
   oyx_eq_mac #(
-      .ShiftW(ShiftW)
+      .ShiftW(ShiftW),
+      .Stages(MacStages)
   ) u_mac (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),

@@ -5,7 +5,8 @@
 module oyx_eq_mac
   import oyx_pkg::*;
 #(
-    parameter int unsigned ShiftW = 6
+    parameter int unsigned ShiftW = 6,
+    parameter int unsigned Stages = 6
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -18,8 +19,9 @@ module oyx_eq_mac
 );
 
   localparam int unsigned Layers = 2;
-  localparam int unsigned ProdW = 2 * GW;
-  localparam int unsigned TermW = ProdW + 1;
+  localparam int unsigned SumW = GW + 1;
+  localparam int unsigned ProdW = 2 * GW + 1;
+  localparam int unsigned TermW = ProdW;
   localparam int unsigned PairW = TermW + 1;
   localparam int unsigned AccW = PairW + 2;
   localparam int unsigned WideW = AccW + 16;
@@ -30,46 +32,71 @@ module oyx_eq_mac
   localparam int signed XMax = 2 ** (XW - 1) - 1;
   localparam int signed XMin = -(2 ** (XW - 1));
 
-  // Stage A: registered RAM outputs and a one-hot sample select per antenna
-  cplx16_t     [2*MaxM-1:0]             coef_q;
-  beat_t                                beat_q;
-  logic        [  MaxM-1:0][  MaxM-1:0] select_d;
-  logic        [  MaxM-1:0][  MaxM-1:0] select_q;
-  logic        [       1:0][ShiftW-1:0] shift_a_q;
+  if (Stages != 6) begin : gen_bad_stages
+    $fatal(1, "Stages must match the six register stages below");
+  end
 
-  // Stage B: partial products
-  logic signed [ ProdW-1:0]             rr_d       [Layers] [  MaxM];
-  logic signed [ ProdW-1:0]             ii_d       [Layers] [  MaxM];
-  logic signed [ ProdW-1:0]             ri_d       [Layers] [  MaxM];
-  logic signed [ ProdW-1:0]             ir_d       [Layers] [  MaxM];
-  logic signed [ ProdW-1:0]             rr_q       [Layers] [  MaxM];
-  logic signed [ ProdW-1:0]             ii_q       [Layers] [  MaxM];
-  logic signed [ ProdW-1:0]             ri_q       [Layers] [  MaxM];
-  logic signed [ ProdW-1:0]             ir_q       [Layers] [  MaxM];
-  logic        [       1:0][ShiftW-1:0] shift_b_q;
+  // Coefficient c + jd with the sums that its products need
+  typedef struct packed {
+    logic signed [GW-1:0]   c;
+    logic signed [SumW-1:0] d_minus_c;
+    logic signed [SumW-1:0] c_plus_d;
+  } coef_terms_t;
+
+  // Sample a + jb with a + b
+  typedef struct packed {
+    logic signed [15:0]     a;
+    logic signed [15:0]     b;
+    logic signed [SumW-1:0] a_plus_b;
+  } sample_terms_t;
+
+  // Stage A: registered RAM outputs and a one-hot sample select per antenna
+  cplx16_t       [2*MaxM-1:0]             coef_q;
+  beat_t                                  beat_q;
+  logic          [  MaxM-1:0][  MaxM-1:0] select_d;
+  logic          [  MaxM-1:0][  MaxM-1:0] select_q;
+  logic          [       1:0][ShiftW-1:0] shift_a_q;
+
+  // Stage P: selected samples and the operand sums
+  coef_terms_t   [2*MaxM-1:0]             coef_terms_d;
+  coef_terms_t   [2*MaxM-1:0]             coef_terms_q;
+  sample_terms_t [  MaxM-1:0]             sample_terms_d;
+  sample_terms_t [  MaxM-1:0]             sample_terms_q;
+  logic          [       1:0][ShiftW-1:0] shift_p_q;
+
+  // Stage B: three real products per complex product
+  logic signed   [ ProdW-1:0]             k1_d           [Layers] [  MaxM];
+  logic signed   [ ProdW-1:0]             k2_d           [Layers] [  MaxM];
+  logic signed   [ ProdW-1:0]             k3_d           [Layers] [  MaxM];
+  logic signed   [ ProdW-1:0]             k1_q           [Layers] [  MaxM];
+  logic signed   [ ProdW-1:0]             k2_q           [Layers] [  MaxM];
+  logic signed   [ ProdW-1:0]             k3_q           [Layers] [  MaxM];
+  logic          [       1:0][ShiftW-1:0] shift_b_q;
 
   // Stage C: antenna pair sums
-  logic signed [ PairW-1:0]             pair_re_d  [Layers] [MaxM/2];
-  logic signed [ PairW-1:0]             pair_im_d  [Layers] [MaxM/2];
-  logic signed [ PairW-1:0]             pair_re_q  [Layers] [MaxM/2];
-  logic signed [ PairW-1:0]             pair_im_q  [Layers] [MaxM/2];
-  logic        [       1:0][ShiftW-1:0] shift_c_q;
+  logic signed   [ PairW-1:0]             pair_re_d      [Layers] [MaxM/2];
+  logic signed   [ PairW-1:0]             pair_im_d      [Layers] [MaxM/2];
+  logic signed   [ PairW-1:0]             pair_re_q      [Layers] [MaxM/2];
+  logic signed   [ PairW-1:0]             pair_im_q      [Layers] [MaxM/2];
+  logic          [       1:0][ShiftW-1:0] shift_c_q;
 
   // Stage D: full sums
-  logic signed [  AccW-1:0]             acc_re_d   [Layers];
-  logic signed [  AccW-1:0]             acc_im_d   [Layers];
-  logic signed [  AccW-1:0]             acc_re_q   [Layers];
-  logic signed [  AccW-1:0]             acc_im_q   [Layers];
-  logic        [       1:0][ShiftW-1:0] shift_d_q;
+  logic signed   [  AccW-1:0]             acc_re_d       [Layers];
+  logic signed   [  AccW-1:0]             acc_im_d       [Layers];
+  logic signed   [  AccW-1:0]             acc_re_q       [Layers];
+  logic signed   [  AccW-1:0]             acc_im_q       [Layers];
+  logic          [       1:0][ShiftW-1:0] shift_d_q;
 
   // Stage E: scaled sums with one rounding bit
-  logic signed [RoundW-1:0]             scaled_re_d[Layers];
-  logic signed [RoundW-1:0]             scaled_im_d[Layers];
-  logic signed [RoundW-1:0]             scaled_re_q[Layers];
-  logic signed [RoundW-1:0]             scaled_im_q[Layers];
+  logic signed   [RoundW-1:0]             scaled_re_d    [Layers];
+  logic signed   [RoundW-1:0]             scaled_im_d    [Layers];
+  logic signed   [RoundW-1:0]             scaled_re_q    [Layers];
+  logic signed   [RoundW-1:0]             scaled_im_q    [Layers];
 
-  cplx16_t     [  MaxM-1:0]             sample;
-  cplx16_t     [  MaxM-1:0]             y;
+  cplx16_t       [  MaxM-1:0]             sample;
+  cplx16_t       [  MaxM-1:0]             y;
+  logic signed   [ TermW-1:0]             term_re        [Layers] [  MaxM];
+  logic signed   [ TermW-1:0]             term_im        [Layers] [  MaxM];
 
   function automatic logic signed [RoundW-1:0] scale(logic signed [AccW-1:0] acc,
                                                      logic [ShiftW-1:0] shift);
@@ -125,34 +152,54 @@ module oyx_eq_mac
     end
   end
 
+  // Form the operand sums once per sample and once per coefficient
+  always_comb begin
+    for (int m = 0; m < MaxM; m++) begin
+      sample_terms_d[m].a        = y[m].re;
+      sample_terms_d[m].b        = y[m].im;
+      sample_terms_d[m].a_plus_b = SumW'(y[m].re) + SumW'(y[m].im);
+    end
+    for (int i = 0; i < 2 * MaxM; i++) begin
+      coef_terms_d[i].c         = coef_q[i].re;
+      coef_terms_d[i].d_minus_c = SumW'(coef_q[i].im) - SumW'(coef_q[i].re);
+      coef_terms_d[i].c_plus_d  = SumW'(coef_q[i].re) + SumW'(coef_q[i].im);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    coef_terms_q   <= coef_terms_d;
+    sample_terms_q <= sample_terms_d;
+    shift_p_q      <= shift_a_q;
+  end
+
   // Multiply
   always_comb begin
     for (int l = 0; l < Layers; l++) begin
       for (int m = 0; m < MaxM; m++) begin
-        rr_d[l][m] = coef_q[l*MaxM+m].re * y[m].re;
-        ii_d[l][m] = coef_q[l*MaxM+m].im * y[m].im;
-        ri_d[l][m] = coef_q[l*MaxM+m].re * y[m].im;
-        ir_d[l][m] = coef_q[l*MaxM+m].im * y[m].re;
+        k1_d[l][m] = ProdW'(coef_terms_q[l*MaxM+m].c * sample_terms_q[m].a_plus_b);
+        k2_d[l][m] = ProdW'(sample_terms_q[m].a * coef_terms_q[l*MaxM+m].d_minus_c);
+        k3_d[l][m] = ProdW'(sample_terms_q[m].b * coef_terms_q[l*MaxM+m].c_plus_d);
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    rr_q      <= rr_d;
-    ii_q      <= ii_d;
-    ri_q      <= ri_d;
-    ir_q      <= ir_d;
-    shift_b_q <= shift_a_q;
+    k1_q      <= k1_d;
+    k2_q      <= k2_d;
+    k3_q      <= k3_d;
+    shift_b_q <= shift_p_q;
   end
 
   // Combine the complex products and add antenna pairs
   always_comb begin
     for (int l = 0; l < Layers; l++) begin
+      for (int m = 0; m < MaxM; m++) begin
+        term_re[l][m] = k1_q[l][m] - k3_q[l][m];
+        term_im[l][m] = k1_q[l][m] + k2_q[l][m];
+      end
       for (int k = 0; k < MaxM / 2; k++) begin
-        pair_re_d[l][k] = PairW'(TermW'(rr_q[l][2*k]) - TermW'(ii_q[l][2*k]))
-                        + PairW'(TermW'(rr_q[l][2*k+1]) - TermW'(ii_q[l][2*k+1]));
-        pair_im_d[l][k] = PairW'(TermW'(ri_q[l][2*k]) + TermW'(ir_q[l][2*k]))
-                        + PairW'(TermW'(ri_q[l][2*k+1]) + TermW'(ir_q[l][2*k+1]));
+        pair_re_d[l][k] = PairW'(term_re[l][2*k]) + PairW'(term_re[l][2*k+1]);
+        pair_im_d[l][k] = PairW'(term_im[l][2*k]) + PairW'(term_im[l][2*k+1]);
       end
     end
   end
