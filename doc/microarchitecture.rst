@@ -629,3 +629,36 @@ engine waits on the bank ping-pong for the rest. The slot job
 up to 200 cycles and 25% ready gaps) runs in about 161,000 cycles against
 184,000.
 
+
+Reduced equalizer for layout
+----------------------------
+
+oyx_eq is too large to be laid out whole on the reference flow, so you can
+build it with half its MAC array. The parameter LayersPerCycle of oyx_eq
+sets how many layers the array serves per cycle, and oyx_top passes its own
+parameter EqLayersPerCycle down to it. The product and every test use the
+default of 2.
+
+With 1, the array holds 8 complex MACs. A layer pair with MAC work is then
+issued as two beats, the even layer and then the odd one, and both beats
+read the same filter word and IQ beat. The symbol of the even layer waits in
+a holding register until the odd one completes the item. Report items,
+killed items and the single last layer of an odd N take one beat. The
+results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Setting
+   * - Verilator harness
+     - make -C dv/tb build BUILD=$PWD/build/tb_eq1 VERILATOR="verilator -GEqLayersPerCycle=1"
+   * - Synthesis of oyx_eq alone
+     - VERILOG_TOP_PARAMS="LayersPerCycle 1" SYNTH_UNIT=oyx_eq syn/synth.sh
+   * - Layout of oyx_eq
+     - PNR_UNITS=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make pnr
+
+The flow passes VERILOG_TOP_PARAMS to the slang frontend as a top-level
+parameter override, so the setting applies only where oyx_eq is the top
+module. Run the reduced layout on its own, because every unit of one make
+pnr run gets the same override.

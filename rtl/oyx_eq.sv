@@ -4,7 +4,11 @@
 
 module oyx_eq
   import oyx_pkg::*;
-(
+#(
+    // Layers the MAC array serves per cycle, 2 for the product and 1 for a
+    // half-size array that takes two cycles per layer pair
+    parameter int unsigned LayersPerCycle = 2
+) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
     input  logic                                        clear_i,
@@ -59,108 +63,118 @@ module oyx_eq
   typedef struct packed {
     eq_item_t item;
     logic     mac;
+    logic     half;
+    logic     hold;
   } meta_t;
 
   // Fields needed only while the RAM reads are in flight
   typedef struct packed {
-    logic [2:0]             offset;
-    logic [MaxM-1:0]        ant_mask;
-    logic [1:0][ShiftW-1:0] shift;
-    logic [BlockBeatsW-1:0] free_beats;
-    logic                   pair_last;
+    logic [2:0]                            offset;
+    logic [MaxM-1:0]                       ant_mask;
+    logic                                  half;
+    logic [LayersPerCycle-1:0][ShiftW-1:0] shift;
+    logic [BlockBeatsW-1:0]                free_beats;
+    logic                                  pair_last;
   } read_t;
 
   // Pair in progress and its shape
-  logic                          active_d;
-  logic                          active_q;
-  eq_pair_t                      pair_d;
-  eq_pair_t                      pair_q;
-  phase_e                        phase_d;
-  phase_e                        phase_q;
-  logic                          task_d;
-  logic                          task_q;
-  logic        [            1:0] lpair_d;
-  logic        [            1:0] lpair_q;
-  logic        [       SymW-1:0] sym_d;
-  logic        [       SymW-1:0] sym_q;
-  logic        [        ReW-1:0] re_d;
-  logic        [        ReW-1:0] re_q;
-  logic        [ SamplePosW-1:0] sample_pos_d;
-  logic        [ SamplePosW-1:0] sample_pos_q;
-  logic        [       MaxM-1:0] ant_mask_d;
-  logic        [       MaxM-1:0] ant_mask_q;
-  logic        [            1:0] lpair_last_d;
-  logic        [            1:0] lpair_last_q;
-  logic                          odd_layers_d;
-  logic                          odd_layers_q;
-  logic        [       SymW-1:0] sym_last_d;
-  logic        [       SymW-1:0] sym_last_q;
-  logic                          two_occ_d;
-  logic                          two_occ_q;
-  logic        [       SymW-1:0] split_d;
-  logic        [       SymW-1:0] split_q;
-  logic        [            3:0] pitch_d;
-  logic        [            3:0] pitch_q;
-  logic        [BlockBeatsW-1:0] block_beats_d;
-  logic        [BlockBeatsW-1:0] block_beats_q;
+  logic                             active_d;
+  logic                             active_q;
+  eq_pair_t                         pair_d;
+  eq_pair_t                         pair_q;
+  phase_e                           phase_d;
+  phase_e                           phase_q;
+  logic                             task_d;
+  logic                             task_q;
+  logic        [               1:0] lpair_d;
+  logic        [               1:0] lpair_q;
+  logic        [          SymW-1:0] sym_d;
+  logic        [          SymW-1:0] sym_q;
+  logic        [           ReW-1:0] re_d;
+  logic        [           ReW-1:0] re_q;
+  logic        [    SamplePosW-1:0] sample_pos_d;
+  logic        [    SamplePosW-1:0] sample_pos_q;
+  logic        [          MaxM-1:0] ant_mask_d;
+  logic        [          MaxM-1:0] ant_mask_q;
+  logic        [               1:0] lpair_last_d;
+  logic        [               1:0] lpair_last_q;
+  logic                             odd_layers_d;
+  logic                             odd_layers_q;
+  logic        [          SymW-1:0] sym_last_d;
+  logic        [          SymW-1:0] sym_last_q;
+  logic                             two_occ_d;
+  logic                             two_occ_q;
+  logic        [          SymW-1:0] split_d;
+  logic        [          SymW-1:0] split_q;
+  logic        [               3:0] pitch_d;
+  logic        [               3:0] pitch_q;
+  logic        [   BlockBeatsW-1:0] block_beats_d;
+  logic        [   BlockBeatsW-1:0] block_beats_q;
+  logic                             half_d;
+  logic                             half_q;
 
   // IQ buffer pointers
-  logic        [    IqAddrW-1:0] wr_ptr_d;
-  logic        [    IqAddrW-1:0] wr_ptr_q;
-  logic        [    IqAddrW-1:0] block_base_d;
-  logic        [    IqAddrW-1:0] block_base_q;
-  logic        [   IqLevelW-1:0] avail_d;
-  logic        [   IqLevelW-1:0] avail_q;
+  logic        [       IqAddrW-1:0] wr_ptr_d;
+  logic        [       IqAddrW-1:0] wr_ptr_q;
+  logic        [       IqAddrW-1:0] block_base_d;
+  logic        [       IqAddrW-1:0] block_base_q;
+  logic        [      IqLevelW-1:0] avail_d;
+  logic        [      IqLevelW-1:0] avail_q;
 
   // Pipeline
-  logic                          read_valid_d;
-  logic                          read_valid_q;
-  meta_t                         read_meta_d;
-  meta_t                         read_meta_q;
-  read_t                         read_ctl_d;
-  read_t                         read_ctl_q;
-  logic        [  MacStages-1:0] pipe_valid_d;
-  logic        [  MacStages-1:0] pipe_valid_q;
-  meta_t       [  MacStages-1:0] pipe_meta_d;
-  meta_t       [  MacStages-1:0] pipe_meta_q;
-  logic        [  OutLevelW-1:0] pending_d;
-  logic        [  OutLevelW-1:0] pending_q;
-  logic        [    CreditW-1:0] credit_d;
-  logic        [    CreditW-1:0] credit_q;
-  logic                          release_d;
-  logic                          release_q;
-  logic                          busy_d;
-  logic                          busy_q;
+  logic                             read_valid_d;
+  logic                             read_valid_q;
+  meta_t                            read_meta_d;
+  meta_t                            read_meta_q;
+  read_t                            read_ctl_d;
+  read_t                            read_ctl_q;
+  logic        [     MacStages-1:0] pipe_valid_d;
+  logic        [     MacStages-1:0] pipe_valid_q;
+  meta_t       [     MacStages-1:0] pipe_meta_d;
+  meta_t       [     MacStages-1:0] pipe_meta_q;
+  logic        [     OutLevelW-1:0] pending_d;
+  logic        [     OutLevelW-1:0] pending_q;
+  logic        [       CreditW-1:0] credit_d;
+  logic        [       CreditW-1:0] credit_q;
+  logic                             release_d;
+  logic                             release_q;
+  logic                             busy_d;
+  logic                             busy_q;
 
   // Issue stage signals
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the shape fields of the job context are used
-  job_ctx_t                      ctx;
+  job_ctx_t                         ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                          accept;
-  logic                          issue;
-  logic                          can_issue;
-  logic                          lpair_done;
-  logic                          re_done;
-  logic                          sym_done;
-  logic                          task_done;
-  logic                          prb_done;
-  logic                          block_end;
-  logic                          block_free;
-  logic                          two_layers;
-  logic                          cur_task;
-  logic        [BlockBeatsW-1:0] beat_index;
-  logic                          beat_ready;
-  layer_info_t [            1:0] info;
-  meta_t                         issue_meta;
-  read_t                         issue_ctl;
-  cplx16_t     [            1:0] mac_x;
-  meta_t                         last_meta;
-  logic                          out_push;
-  logic                          out_ready;
-  eq_item_t                      out_item;
-  logic                          out_pop;
-  logic        [  OutLevelW-1:0] out_level;
+  logic                             accept;
+  logic                             issue;
+  logic                             can_issue;
+  logic                             split_item;
+  logic                             last_beat;
+  logic                             step;
+  logic                             lpair_done;
+  logic                             re_done;
+  logic                             sym_done;
+  logic                             task_done;
+  logic                             prb_done;
+  logic                             block_end;
+  logic                             block_free;
+  logic                             two_layers;
+  logic                             cur_task;
+  logic        [   BlockBeatsW-1:0] beat_index;
+  logic                             beat_ready;
+  layer_info_t [               1:0] info;
+  layer_info_t [LayersPerCycle-1:0] mac_info;
+  meta_t                            issue_meta;
+  read_t                            issue_ctl;
+  cplx16_t     [LayersPerCycle-1:0] mac_x;
+  cplx16_t                          hold_x_q;
+  meta_t                            last_meta;
+  logic                             out_push;
+  logic                             out_ready;
+  eq_item_t                         out_item;
+  logic                             out_pop;
+  logic        [     OutLevelW-1:0] out_level;
 
   // Shape of the job of the offered pair
   assign ctx = ctx_i[pair_i.pair.slot];
@@ -201,13 +215,22 @@ module oyx_eq
   end
 
   // Issue only with a free entry in the output FIFO, so nothing behind the
-  // issue stage ever waits
-  assign issue = can_issue && (pending_q < OutLevelW'(OutDepth)) && !clear_i;
+  // issue stage ever waits. The second beat of a split item already owns one.
+  assign issue = can_issue && ((pending_q < OutLevelW'(OutDepth)) || half_q) && !clear_i;
+
+  // Split a layer pair with MAC work over two beats on a one-layer array
+  assign split_item = (LayersPerCycle == 1) && (phase_q == PHASE_SYMBOL) &&
+                      two_layers && !pair_q.pair.killed;
+  assign last_beat = !split_item || half_q;
+  assign step = issue && last_beat;
 
   // Look up the per-layer values of the current layer pair
   always_comb begin
     for (int j = 0; j < 2; j++) begin
       info[j] = fbuf_info_i[pair_q.bank][cur_task][{lpair_q, 1'(j)}];
+    end
+    for (int j = 0; j < LayersPerCycle; j++) begin
+      mac_info[j] = info[(LayersPerCycle==1)?32'(half_q) : j];
     end
   end
 
@@ -239,6 +262,8 @@ module oyx_eq
       issue_meta.item.blk_last = block_end;
       issue_meta.item.eoj      = block_end && sym_done && prb_done && pair_q.pair.eoj;
       issue_meta.mac           = !pair_q.pair.killed;
+      issue_meta.half          = half_q;
+      issue_meta.hold          = !last_beat;
       if (!pair_q.pair.killed) begin
         issue_meta.item.weight[0] = info[0].weight;
         if (two_layers) begin
@@ -253,11 +278,12 @@ module oyx_eq
     issue_ctl            = '0;
     issue_ctl.offset     = sample_pos_q[2:0];
     issue_ctl.ant_mask   = ant_mask_q;
-    issue_ctl.pair_last  = block_end && sym_done && prb_done;
-    issue_ctl.free_beats = block_free ? block_beats_q : '0;
-    for (int j = 0; j < 2; j++) begin
+    issue_ctl.pair_last  = last_beat && block_end && sym_done && prb_done;
+    issue_ctl.free_beats = (last_beat && block_free) ? block_beats_q : '0;
+    issue_ctl.half       = half_q;
+    for (int j = 0; j < LayersPerCycle; j++) begin
       logic signed [ExpW+1:0] shift;
-      shift = (ExpW + 2)'(ShiftBias) - (ExpW + 2)'(info[j].exp);
+      shift = (ExpW + 2)'(ShiftBias) - (ExpW + 2)'(mac_info[j].exp);
       if (shift < 0) begin
         issue_ctl.shift[j] = '0;
       end else if (shift > (ExpW + 2)'(ShiftMax)) begin
@@ -286,6 +312,7 @@ module oyx_eq
     split_d       = split_q;
     pitch_d       = pitch_q;
     block_beats_d = block_beats_q;
+    half_d        = issue && !last_beat;
 
     if (accept) begin
       active_d     = 1'b1;
@@ -319,7 +346,7 @@ module oyx_eq
         pitch_d       = 4'd8;
         block_beats_d = 4'd12;
       end
-    end else if (issue) begin
+    end else if (step) begin
       if (!lpair_done) begin
         lpair_d = lpair_q + 1'b1;
       end else begin
@@ -353,6 +380,7 @@ module oyx_eq
 
     if (clear_i) begin
       active_d = 1'b0;
+      half_d   = 1'b0;
     end
   end
 
@@ -365,11 +393,11 @@ module oyx_eq
     if (iq_beat_valid_i) begin
       wr_ptr_d = wr_ptr_q + 1'b1;
     end
-    if (issue && block_free) begin
+    if (step && block_free) begin
       block_base_d = block_base_q + IqAddrW'(block_beats_q);
     end
     avail_d = avail_q + IqLevelW'(iq_beat_valid_i)
-            - ((issue && block_free) ? IqLevelW'(block_beats_q) : '0);
+            - ((step && block_free) ? IqLevelW'(block_beats_q) : '0);
 
     if (clear_i) begin
       wr_ptr_d     = '0;
@@ -394,13 +422,25 @@ module oyx_eq
 
   // Fill in the symbols of the finished item
   assign last_meta = pipe_meta_q[MacStages-1];
-  assign out_push  = pipe_valid_q[MacStages-1];
+  assign out_push  = pipe_valid_q[MacStages-1] && !last_meta.hold;
 
   always_comb begin
     out_item = last_meta.item;
     if (last_meta.mac) begin
-      out_item.x[0] = mac_x[0];
-      out_item.x[1] = last_meta.item.two_layers ? mac_x[1] : '0;
+      if (LayersPerCycle == 1) begin
+        out_item.x[0] = last_meta.half ? hold_x_q : mac_x[0];
+        out_item.x[1] = last_meta.half ? mac_x[0] : '0;
+      end else begin
+        out_item.x[0] = mac_x[0];
+        out_item.x[1] = last_meta.item.two_layers ? mac_x[LayersPerCycle-1] : '0;
+      end
+    end
+  end
+
+  // Keep the first layer of a split item until its second arrives
+  always_ff @(posedge clk_i) begin
+    if (pipe_valid_q[MacStages-1] && last_meta.hold) begin
+      hold_x_q <= mac_x[0];
     end
   end
 
@@ -424,7 +464,7 @@ module oyx_eq
 
   // Count the items that hold a FIFO entry
   always_comb begin
-    pending_d = pending_q + OutLevelW'(issue) - OutLevelW'(out_pop);
+    pending_d = pending_q + OutLevelW'(issue && !half_q) - OutLevelW'(out_pop);
     if (clear_i) begin
       pending_d = '0;
     end
@@ -451,6 +491,7 @@ module oyx_eq
       sym_q        <= '0;
       re_q         <= '0;
       sample_pos_q <= '0;
+      half_q       <= 1'b0;
       wr_ptr_q     <= '0;
       block_base_q <= '0;
       avail_q      <= '0;
@@ -468,6 +509,7 @@ module oyx_eq
       sym_q        <= sym_d;
       re_q         <= re_d;
       sample_pos_q <= sample_pos_d;
+      half_q       <= half_d;
       wr_ptr_q     <= wr_ptr_d;
       block_base_q <= block_base_d;
       avail_q      <= avail_d;
@@ -522,7 +564,8 @@ module oyx_eq
 
   oyx_eq_mac #(
       .ShiftW(ShiftW),
-      .Stages(MacStages)
+      .Stages(MacStages),
+      .Layers(LayersPerCycle)
   ) u_mac (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
@@ -530,6 +573,7 @@ module oyx_eq
       .beat_i    (iq_rd_data),
       .offset_i  (read_ctl_q.offset),
       .ant_mask_i(read_ctl_q.ant_mask),
+      .half_i    (read_ctl_q.half),
       .shift_i   (read_ctl_q.shift),
       .x_o       (mac_x)
   );
@@ -542,6 +586,8 @@ module oyx_eq
   // checks only
 `ifndef SYNTHESIS
   logic  [IqLevelW:0] held_q;
+  logic               hold_open_q;
+  logic  [       3:0] first_beats;
   logic  [       1:0] open_pairs_q;
   slot_t              beat_slot_q  [IqBufBeats];
 
@@ -555,12 +601,25 @@ module oyx_eq
     if (!rst_ni) begin
       held_q       <= '0;
       open_pairs_q <= '0;
+      hold_open_q  <= 1'b0;
     end else if (clear_i) begin
       held_q       <= '0;
       open_pairs_q <= '0;
+      hold_open_q  <= 1'b0;
     end else begin
+      if (pipe_valid_q[MacStages-1]) begin
+        hold_open_q <= last_meta.hold;
+      end
       held_q       <= held_q + (IqLevelW + 1)'(iq_beat_valid_i) - (IqLevelW + 1)'(credit_d);
       open_pairs_q <= open_pairs_q + 2'(accept) - 2'(release_q);
+    end
+  end
+
+  // Count items in flight by their first beat
+  always_comb begin
+    first_beats = 4'(read_valid_q && !read_meta_q.half);
+    for (int i = 0; i < MacStages; i++) begin
+      first_beats = first_beats + 4'(pipe_valid_q[i] && !pipe_meta_q[i].half);
     end
   end
 `endif
@@ -577,7 +636,9 @@ module oyx_eq
   `OYX_ASSERT_NEVER(OutputOverflow, out_push && !out_ready)
   `OYX_ASSERT(PendingInRange, 32'(pending_q) <= OutDepth)
   `OYX_ASSERT(PendingMatchesItems,
-              32'(pending_q) == 32'(out_level) + 32'(read_valid_q) + $countones(pipe_valid_q))
+              32'(pending_q) == 32'(out_level) + 32'(first_beats) + 32'(hold_open_q))
+  `OYX_ASSERT(SecondHalfFollows, (pipe_valid_q[MacStages-1] && hold_open_q) |-> last_meta.half)
+  `OYX_ASSERT(SecondHalfOpen, (pipe_valid_q[MacStages-1] && last_meta.half) |-> hold_open_q)
   `OYX_ASSERT(ReadOnlyAtIssue, fbuf_rd_en_o |-> issue)
   `OYX_ASSERT(IqBeatNotNoise, iq_beat_valid_i |-> !iq_beat_i.is_noise)
   `OYX_ASSERT(IqBufferNotOverrun, 32'(held_q) <= IqBufBeats)

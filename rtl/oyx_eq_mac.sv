@@ -6,7 +6,8 @@ module oyx_eq_mac
   import oyx_pkg::*;
 #(
     parameter int unsigned ShiftW = 6,
-    parameter int unsigned Stages = 6
+    parameter int unsigned Stages = 6,
+    parameter int unsigned Layers = 2
 ) (
     input  logic                             clk_i,
     input  logic                             rst_ni,
@@ -14,11 +15,11 @@ module oyx_eq_mac
     input  beat_t                            beat_i,
     input  logic    [       2:0]             offset_i,
     input  logic    [  MaxM-1:0]             ant_mask_i,
-    input  logic    [       1:0][ShiftW-1:0] shift_i,
-    output cplx16_t [       1:0]             x_o
+    input  logic                             half_i,
+    input  logic    [Layers-1:0][ShiftW-1:0] shift_i,
+    output cplx16_t [Layers-1:0]             x_o
 );
 
-  localparam int unsigned Layers = 2;
   localparam int unsigned SumW = GW + 1;
   localparam int unsigned ProdW = 2 * GW + 1;
   localparam int unsigned TermW = ProdW;
@@ -51,52 +52,53 @@ module oyx_eq_mac
   } sample_terms_t;
 
   // Stage A: registered RAM outputs and a one-hot sample select per antenna
-  cplx16_t       [2*MaxM-1:0]             coef_q;
-  beat_t                                  beat_q;
-  logic          [  MaxM-1:0][  MaxM-1:0] select_d;
-  logic          [  MaxM-1:0][  MaxM-1:0] select_q;
-  logic          [       1:0][ShiftW-1:0] shift_a_q;
+  cplx16_t       [     2*MaxM-1:0]             coef_q;
+  logic                                        half_q;
+  beat_t                                       beat_q;
+  logic          [       MaxM-1:0][  MaxM-1:0] select_d;
+  logic          [       MaxM-1:0][  MaxM-1:0] select_q;
+  logic          [     Layers-1:0][ShiftW-1:0] shift_a_q;
 
   // Stage P: selected samples and the operand sums
-  coef_terms_t   [2*MaxM-1:0]             coef_terms_d;
-  coef_terms_t   [2*MaxM-1:0]             coef_terms_q;
-  sample_terms_t [  MaxM-1:0]             sample_terms_d;
-  sample_terms_t [  MaxM-1:0]             sample_terms_q;
-  logic          [       1:0][ShiftW-1:0] shift_p_q;
+  coef_terms_t   [Layers*MaxM-1:0]             coef_terms_d;
+  coef_terms_t   [Layers*MaxM-1:0]             coef_terms_q;
+  sample_terms_t [       MaxM-1:0]             sample_terms_d;
+  sample_terms_t [       MaxM-1:0]             sample_terms_q;
+  logic          [     Layers-1:0][ShiftW-1:0] shift_p_q;
 
   // Stage B: three real products per complex product
-  logic signed   [ ProdW-1:0]             k1_d           [Layers] [  MaxM];
-  logic signed   [ ProdW-1:0]             k2_d           [Layers] [  MaxM];
-  logic signed   [ ProdW-1:0]             k3_d           [Layers] [  MaxM];
-  logic signed   [ ProdW-1:0]             k1_q           [Layers] [  MaxM];
-  logic signed   [ ProdW-1:0]             k2_q           [Layers] [  MaxM];
-  logic signed   [ ProdW-1:0]             k3_q           [Layers] [  MaxM];
-  logic          [       1:0][ShiftW-1:0] shift_b_q;
+  logic signed   [      ProdW-1:0]             k1_d           [Layers] [  MaxM];
+  logic signed   [      ProdW-1:0]             k2_d           [Layers] [  MaxM];
+  logic signed   [      ProdW-1:0]             k3_d           [Layers] [  MaxM];
+  logic signed   [      ProdW-1:0]             k1_q           [Layers] [  MaxM];
+  logic signed   [      ProdW-1:0]             k2_q           [Layers] [  MaxM];
+  logic signed   [      ProdW-1:0]             k3_q           [Layers] [  MaxM];
+  logic          [     Layers-1:0][ShiftW-1:0] shift_b_q;
 
   // Stage C: antenna pair sums
-  logic signed   [ PairW-1:0]             pair_re_d      [Layers] [MaxM/2];
-  logic signed   [ PairW-1:0]             pair_im_d      [Layers] [MaxM/2];
-  logic signed   [ PairW-1:0]             pair_re_q      [Layers] [MaxM/2];
-  logic signed   [ PairW-1:0]             pair_im_q      [Layers] [MaxM/2];
-  logic          [       1:0][ShiftW-1:0] shift_c_q;
+  logic signed   [      PairW-1:0]             pair_re_d      [Layers] [MaxM/2];
+  logic signed   [      PairW-1:0]             pair_im_d      [Layers] [MaxM/2];
+  logic signed   [      PairW-1:0]             pair_re_q      [Layers] [MaxM/2];
+  logic signed   [      PairW-1:0]             pair_im_q      [Layers] [MaxM/2];
+  logic          [     Layers-1:0][ShiftW-1:0] shift_c_q;
 
   // Stage D: full sums
-  logic signed   [  AccW-1:0]             acc_re_d       [Layers];
-  logic signed   [  AccW-1:0]             acc_im_d       [Layers];
-  logic signed   [  AccW-1:0]             acc_re_q       [Layers];
-  logic signed   [  AccW-1:0]             acc_im_q       [Layers];
-  logic          [       1:0][ShiftW-1:0] shift_d_q;
+  logic signed   [       AccW-1:0]             acc_re_d       [Layers];
+  logic signed   [       AccW-1:0]             acc_im_d       [Layers];
+  logic signed   [       AccW-1:0]             acc_re_q       [Layers];
+  logic signed   [       AccW-1:0]             acc_im_q       [Layers];
+  logic          [     Layers-1:0][ShiftW-1:0] shift_d_q;
 
   // Stage E: scaled sums with one rounding bit
-  logic signed   [RoundW-1:0]             scaled_re_d    [Layers];
-  logic signed   [RoundW-1:0]             scaled_im_d    [Layers];
-  logic signed   [RoundW-1:0]             scaled_re_q    [Layers];
-  logic signed   [RoundW-1:0]             scaled_im_q    [Layers];
+  logic signed   [     RoundW-1:0]             scaled_re_d    [Layers];
+  logic signed   [     RoundW-1:0]             scaled_im_d    [Layers];
+  logic signed   [     RoundW-1:0]             scaled_re_q    [Layers];
+  logic signed   [     RoundW-1:0]             scaled_im_q    [Layers];
 
-  cplx16_t       [  MaxM-1:0]             sample;
-  cplx16_t       [  MaxM-1:0]             y;
-  logic signed   [ TermW-1:0]             term_re        [Layers] [  MaxM];
-  logic signed   [ TermW-1:0]             term_im        [Layers] [  MaxM];
+  cplx16_t       [       MaxM-1:0]             sample;
+  cplx16_t       [       MaxM-1:0]             y;
+  logic signed   [      TermW-1:0]             term_re        [Layers] [  MaxM];
+  logic signed   [      TermW-1:0]             term_im        [Layers] [  MaxM];
 
   function automatic logic signed [RoundW-1:0] scale(logic signed [AccW-1:0] acc,
                                                      logic [ShiftW-1:0] shift);
@@ -138,6 +140,7 @@ module oyx_eq_mac
     beat_q    <= beat_i;
     select_q  <= select_d;
     shift_a_q <= shift_i;
+    half_q    <= half_i;
   end
 
   // Select the samples of one RE
@@ -159,10 +162,12 @@ module oyx_eq_mac
       sample_terms_d[m].b        = y[m].im;
       sample_terms_d[m].a_plus_b = SumW'(y[m].re) + SumW'(y[m].im);
     end
-    for (int i = 0; i < 2 * MaxM; i++) begin
-      coef_terms_d[i].c         = coef_q[i].re;
-      coef_terms_d[i].d_minus_c = SumW'(coef_q[i].im) - SumW'(coef_q[i].re);
-      coef_terms_d[i].c_plus_d  = SumW'(coef_q[i].re) + SumW'(coef_q[i].im);
+    for (int i = 0; i < Layers * MaxM; i++) begin
+      cplx16_t coef;
+      coef                      = coef_q[(Layers==1&&half_q)?MaxM+i : i];
+      coef_terms_d[i].c         = coef.re;
+      coef_terms_d[i].d_minus_c = SumW'(coef.im) - SumW'(coef.re);
+      coef_terms_d[i].c_plus_d  = SumW'(coef.re) + SumW'(coef.im);
     end
   end
 
@@ -247,6 +252,8 @@ module oyx_eq_mac
     end
   end
 
-  `OYX_ASSERT(ShiftInRange, (32'(shift_i[0]) <= MaxShift) && (32'(shift_i[1]) <= MaxShift))
+  for (genvar l = 0; l < Layers; l++) begin : gen_shift_checks
+    `OYX_ASSERT(ShiftInRange, 32'(shift_i[l]) <= MaxShift)
+  end
 
 endmodule

@@ -2,7 +2,10 @@
 
 module oyx_top
   import oyx_pkg::*;
-(
+#(
+    // Equalizer layers per cycle, 1 only for a reduced layout
+    parameter int unsigned EqLayersPerCycle = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -410,7 +413,9 @@ module oyx_top
       .floored_o   (fbuf_floored)
   );
 
-  oyx_eq u_eq (
+  oyx_eq #(
+      .LayersPerCycle(EqLayersPerCycle)
+  ) u_eq (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .clear_i        (soft_clear),
