@@ -659,6 +659,5 @@ results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
      - PNR_UNITS=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make pnr
 
 The flow passes VERILOG_TOP_PARAMS to the slang frontend as a top-level
-parameter override, so the setting applies only where oyx_eq is the top
-module. Run the reduced layout on its own, because every unit of one make
-pnr run gets the same override.
+parameter override. slang ignores an override that names no parameter of the
+top module, so in a make pnr run of several units only oyx_eq is reduced.
