@@ -260,10 +260,11 @@ in push order.
 Filter store, equalizer and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-oyx_fbuf holds both banks in one 16 x 512 register file of eight
-fakeregfile_64x64. Word bank 8 + task 4 + layer / 2 holds two filter rows,
-the even layer in bits 255:0 and the odd layer in bits 511:256, so a row
-write touches four of the eight macros. Row exponents, weights, reports and
+oyx_fbuf holds both banks in one 16 x 512 register file of twelve
+fakeregfile_32x46. Word bank 8 + task 4 + layer / 2 holds two filter rows,
+the even layer in bits 255:0 and the odd layer in bits 511:256. A row write
+enables every macro and masks the bits of the other row, because the row
+boundary falls inside the sixth macro. Row exponents, weights, reports and
 the task flags are kept in flops.
 
 oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
@@ -561,7 +562,7 @@ of the macros are in rtl/macros.
      - 2 fakeregfile_64x64
    * - Filter banks (oyx_fbuf)
      - 16 x 512
-     - 8 fakeregfile_64x64
+     - 12 fakeregfile_32x46
    * - IQ buffer (oyx_eq)
      - 128 x 256
      - 4 fakeregfile_128x64
@@ -569,8 +570,15 @@ of the macros are in rtl/macros.
      - 64 x 288
      - 5 fakeregfile_64x64
 
-make elab reports the macro count of the whole design (33 fakeregfile_64x64
-and 4 fakeregfile_128x64).
+A user can ask the wrapper for fakeregfile_32x46 (parameter Shallow) when
+its array has at most 32 words. oyx_fbuf does, because its 16 words would
+fill a quarter of a 64-word macro. The filter banks hold 8,192 bits, and the
+twelve 32 x 46 macros place 17,664 bits in 989 um2 of macro area, against
+32,768 bits and 1,835 um2 for eight fakeregfile_64x64 (areas from the macro
+libraries).
+
+make elab reports the macro count of the whole design (25 fakeregfile_64x64,
+12 fakeregfile_32x46 and 4 fakeregfile_128x64).
 
 Formats
 -------

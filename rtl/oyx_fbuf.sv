@@ -46,9 +46,10 @@ module oyx_fbuf
   assign ram_raddr = {rd_addr_i.bank, rd_addr_i.task_idx, rd_addr_i.lpair};
 
   oyx_ram_1r1w #(
-      .Depth (Words),
-      .Width (WordW),
-      .Slices(Slices)
+      .Depth  (Words),
+      .Width  (WordW),
+      .Slices (Slices),
+      .Shallow(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (ram_we),

@@ -3,9 +3,11 @@
 `include "oyx_assert.svh"
 
 module oyx_ram_1r1w #(
-    parameter int unsigned Depth  = 64,
-    parameter int unsigned Width  = 64,
-    parameter int unsigned Slices = 1
+    parameter int unsigned Depth   = 64,
+    parameter int unsigned Width   = 64,
+    parameter int unsigned Slices  = 1,
+    // Map an array of at most 32 words to fakeregfile_32x46
+    parameter bit          Shallow = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic [       Slices-1:0] we_i,
@@ -49,8 +51,9 @@ module oyx_ram_1r1w #(
   end else begin : gen_macros
 
     // Pick the register file shape
-    localparam int unsigned MacroDepth = (Depth <= 64) ? 64 : 128;
-    localparam int unsigned MacroWidth = 64;
+    localparam bit UseShallow = Shallow && (Depth <= 32);
+    localparam int unsigned MacroDepth = UseShallow ? 32 : (Depth <= 64) ? 64 : 128;
+    localparam int unsigned MacroWidth = UseShallow ? 46 : 64;
     localparam int unsigned MacroAddrW = $clog2(MacroDepth);
     localparam int unsigned Rows = (Depth + MacroDepth - 1) / MacroDepth;
     localparam int unsigned Cols = (Width + MacroWidth - 1) / MacroWidth;
@@ -126,7 +129,19 @@ module oyx_ram_1r1w #(
 
         assign rdata_rows[r][c*MacroWidth+:MacroWidth] = rd;
 
-        if (MacroDepth == 64) begin : gen_64x64
+        if (MacroDepth == 32) begin : gen_32x46
+          fakeregfile_32x46 u_macro (
+              .wclk     (clk_i),
+              .wen_in   (wen),
+              .waddr_in (macro_waddr),
+              .wdata_in (wdata_pad[c*MacroWidth+:MacroWidth]),
+              .wmask_in (wmask),
+              .rclk     (clk_i),
+              .ren_in   (ren),
+              .raddr_in (macro_raddr),
+              .rdata_out(rd)
+          );
+        end else if (MacroDepth == 64) begin : gen_64x64
           fakeregfile_64x64 u_macro (
               .wclk     (clk_i),
               .wen_in   (wen),

@@ -4,3 +4,4 @@
 // Macro models
 rtl/macros/fakeregfile_64x64.sv
 rtl/macros/fakeregfile_128x64.sv
+rtl/macros/fakeregfile_32x46.sv

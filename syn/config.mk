@@ -32,7 +32,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # RAM macros
 OYX_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 \
-  fakeregfile_64x64 fakeregfile_128x64
+  fakeregfile_64x64 fakeregfile_128x64 fakeregfile_32x46
 export ADDITIONAL_LEFS = $(foreach m,$(OYX_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(OYX_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 export GDS_ALLOW_EMPTY = fake.*

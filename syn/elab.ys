@@ -1,6 +1,6 @@
 # Elaboration checks, run from the repository root by make elab
 
-read_slang -f rtl/oyx_sim.f --top oyx_top --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64
+read_slang -f rtl/oyx_sim.f --top oyx_top --blackboxed-module fakeregfile_64x64 --blackboxed-module fakeregfile_128x64 --blackboxed-module fakeregfile_32x46
 hierarchy -check -top oyx_top
 proc
 flatten
