@@ -43,8 +43,8 @@ module oyx_eq
   localparam int unsigned CreditW = 6;
   localparam int unsigned MacStages = 6;
 
-  // Every item between the issue stage and the output FIFO owns a FIFO entry:
-  // the read stage, the MAC stages and one cycle for the returned credit
+  // Give every item in flight its own output FIFO entry, one for the read
+  // stage and each MAC stage and one more for the cycle a credit takes back
   localparam int unsigned OutDepth = MacStages + 3;
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
   localparam logic [ReW-1:0] LastRe = ReW'(RePerPrb - 1);
@@ -230,7 +230,7 @@ module oyx_eq
       info[j] = fbuf_info_i[pair_q.bank][cur_task][{lpair_q, 1'(j)}];
     end
     for (int j = 0; j < LayersPerCycle; j++) begin
-      mac_info[j] = info[(LayersPerCycle==1)?32'(half_q) : j];
+      mac_info[j] = (LayersPerCycle == 1 && half_q) ? info[1] : info[j];
     end
   end
 
