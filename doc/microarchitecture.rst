@@ -573,9 +573,9 @@ of the macros are in rtl/macros.
 A user can ask the wrapper for fakeregfile_32x46 (parameter Shallow) when
 its array has at most 32 words. oyx_fbuf does, because its 16 words would
 fill a quarter of a 64-word macro. The filter banks hold 8,192 bits, and the
-twelve 32 x 46 macros place 17,664 bits in 989 um2 of macro area, against
-32,768 bits and 1,835 um2 for eight fakeregfile_64x64 (areas from the macro
-libraries).
+twelve 32 x 46 macros place 17,664 bits on 1,226 um2, against 32,768 bits
+on 1,873 um2 for eight fakeregfile_64x64 (macro outlines from the LEF
+files).
 
 make elab reports the macro count of the whole design (25 fakeregfile_64x64,
 12 fakeregfile_32x46 and 4 fakeregfile_128x64).
