@@ -285,7 +285,9 @@ part is k1 - k3 and the imaginary part k1 + k2. The 17-bit sums are formed in
 the stage before the products, a + b once per antenna for both layers and
 d - c and c + d once per coefficient, so the 16 complex products take 48
 multipliers of 16 x 17 bits. Every step is exact, and the result is the same
-integer as with four multipliers.
+integer as with four multipliers. With four multipliers per product, make
+synth with SYNTH_UNIT=oyx_eq gave 135,790 standard cells and 17,047 um2, so
+the three-multiplier form saves 16% of the cells and 13% of the cell area.
 
 No stage behind the issue stage can stall, and every RAM is read once per
 item. An item is issued only while fewer than 9 items are counted between
@@ -669,3 +671,30 @@ results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
 The flow passes VERILOG_TOP_PARAMS to the slang frontend as a top-level
 parameter override. slang ignores an override that names no parameter of the
 top module, so in a make pnr run of several units only oyx_eq is reduced.
+
+make synth with SYNTH_UNIT=oyx_eq gives the figures below at the slow
+corner before placement. The four IQ buffer macros (1,124 um2) are not in
+the cell area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LayersPerCycle
+     - Standard cells
+     - Cell area (um2)
+     - Worst setup slack (ps)
+   * - 2
+     - 114,504
+     - 14,858
+     - +758
+   * - 1
+     - 66,478
+     - 8,777
+     - +823
+
+The reduced equalizer is still about 6,500 cells above the 60,000 that one
+layout on the reference machine can take, and above the 40,000-cell limit of
+make pnr, so set PNR_MAX_CELLS=70000 to lay it out. The next step would halve
+the antennas the array takes per cycle and accumulate two beats per layer.
+The sample select, the output FIFO and the item pipeline do not shrink with
+either setting.
