@@ -664,9 +664,9 @@ results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
    * - Verilator harness
      - make -C dv/tb build BUILD=$PWD/build/tb_eq1 VERILATOR="verilator -GEqLayersPerCycle=1"
    * - Synthesis of oyx_eq alone
-     - VERILOG_TOP_PARAMS="LayersPerCycle 1" SYNTH_UNIT=oyx_eq syn/synth.sh
+     - SYNTH_UNIT=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make synth
    * - Layout of oyx_eq
-     - PNR_UNITS=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make pnr
+     - PNR_UNITS=oyx_eq PNR_MAX_CELLS=70000 VERILOG_TOP_PARAMS="LayersPerCycle 1" make pnr
 
 The flow passes VERILOG_TOP_PARAMS to the slang frontend as a top-level
 parameter override. slang ignores an override that names no parameter of the
@@ -693,8 +693,14 @@ the cell area.
      - +823
 
 The reduced equalizer is still about 6,500 cells above the 60,000 that one
-layout on the reference machine can take, and above the 40,000-cell limit of
-make pnr, so set PNR_MAX_CELLS=70000 to lay it out. The next step would halve
-the antennas the array takes per cycle and accumulate two beats per layer.
-The sample select, the output FIFO and the item pipeline do not shrink with
-either setting.
+layout on the reference machine can take, and above the default 40,000-cell
+limit of make pnr, which is why the layout setting above raises
+PNR_MAX_CELLS. The next step would halve the antennas the array takes per
+cycle and accumulate two beats per layer. The sample select, the output FIFO
+and the item pipeline do not shrink with either setting.
+
+On the reduced harness, 38 of the 39 tests of the top, wide, corner,
+recovery and slot groups of dv/tb/tests.txt pass bit-exact.
+err_slot_8x8_last_write reaches its 250,000-cycle watchdog before the write
+error that it waits for, because the slot job takes 318,268 cycles at this
+setting (test perf_slot).
