@@ -20,6 +20,7 @@ module oyx_eq_mac
     output cplx16_t [Layers-1:0]             x_o
 );
 
+  localparam int unsigned CoefIndexW = $clog2(2 * MaxM);
   localparam int unsigned SumW = GW + 1;
   localparam int unsigned ProdW = 2 * GW + 1;
   localparam int unsigned TermW = ProdW;
@@ -35,6 +36,10 @@ module oyx_eq_mac
 
   if (Stages != 6) begin : gen_bad_stages
     $fatal(1, "Stages must match the six register stages below");
+  end
+
+  if (Layers != 1 && Layers != 2) begin : gen_bad_layers
+    $fatal(1, "Layers must be 1 or 2");
   end
 
   // Coefficient c + jd with the sums that its products need
@@ -59,37 +64,37 @@ module oyx_eq_mac
   logic          [       MaxM-1:0][  MaxM-1:0] select_q;
   logic          [     Layers-1:0][ShiftW-1:0] shift_a_q;
 
-  // Stage P: selected samples and the operand sums
+  // Stage B: selected samples and the operand sums
   coef_terms_t   [Layers*MaxM-1:0]             coef_terms_d;
   coef_terms_t   [Layers*MaxM-1:0]             coef_terms_q;
   sample_terms_t [       MaxM-1:0]             sample_terms_d;
   sample_terms_t [       MaxM-1:0]             sample_terms_q;
-  logic          [     Layers-1:0][ShiftW-1:0] shift_p_q;
+  logic          [     Layers-1:0][ShiftW-1:0] shift_b_q;
 
-  // Stage B: three real products per complex product
+  // Stage C: three real products per complex product
   logic signed   [      ProdW-1:0]             k1_d           [Layers] [  MaxM];
   logic signed   [      ProdW-1:0]             k2_d           [Layers] [  MaxM];
   logic signed   [      ProdW-1:0]             k3_d           [Layers] [  MaxM];
   logic signed   [      ProdW-1:0]             k1_q           [Layers] [  MaxM];
   logic signed   [      ProdW-1:0]             k2_q           [Layers] [  MaxM];
   logic signed   [      ProdW-1:0]             k3_q           [Layers] [  MaxM];
-  logic          [     Layers-1:0][ShiftW-1:0] shift_b_q;
+  logic          [     Layers-1:0][ShiftW-1:0] shift_c_q;
 
-  // Stage C: antenna pair sums
+  // Stage D: antenna pair sums
   logic signed   [      PairW-1:0]             pair_re_d      [Layers] [MaxM/2];
   logic signed   [      PairW-1:0]             pair_im_d      [Layers] [MaxM/2];
   logic signed   [      PairW-1:0]             pair_re_q      [Layers] [MaxM/2];
   logic signed   [      PairW-1:0]             pair_im_q      [Layers] [MaxM/2];
-  logic          [     Layers-1:0][ShiftW-1:0] shift_c_q;
+  logic          [     Layers-1:0][ShiftW-1:0] shift_d_q;
 
-  // Stage D: full sums
+  // Stage E: full sums
   logic signed   [       AccW-1:0]             acc_re_d       [Layers];
   logic signed   [       AccW-1:0]             acc_im_d       [Layers];
   logic signed   [       AccW-1:0]             acc_re_q       [Layers];
   logic signed   [       AccW-1:0]             acc_im_q       [Layers];
-  logic          [     Layers-1:0][ShiftW-1:0] shift_d_q;
+  logic          [     Layers-1:0][ShiftW-1:0] shift_e_q;
 
-  // Stage E: scaled sums with one rounding bit
+  // Stage F: scaled sums with one rounding bit
   logic signed   [     RoundW-1:0]             scaled_re_d    [Layers];
   logic signed   [     RoundW-1:0]             scaled_im_d    [Layers];
   logic signed   [     RoundW-1:0]             scaled_re_q    [Layers];
@@ -163,8 +168,10 @@ module oyx_eq_mac
       sample_terms_d[m].a_plus_b = SumW'(y[m].re) + SumW'(y[m].im);
     end
     for (int i = 0; i < Layers * MaxM; i++) begin
-      cplx16_t coef;
-      coef                      = coef_q[(Layers==1&&half_q)?MaxM+i : i];
+      logic    [CoefIndexW-1:0] index;
+      cplx16_t                  coef;
+      index                     = CoefIndexW'(((Layers == 1) && half_q) ? MaxM + i : i);
+      coef                      = coef_q[index];
       coef_terms_d[i].c         = coef.re;
       coef_terms_d[i].d_minus_c = SumW'(coef.im) - SumW'(coef.re);
       coef_terms_d[i].c_plus_d  = SumW'(coef.re) + SumW'(coef.im);
@@ -174,7 +181,7 @@ module oyx_eq_mac
   always_ff @(posedge clk_i) begin
     coef_terms_q   <= coef_terms_d;
     sample_terms_q <= sample_terms_d;
-    shift_p_q      <= shift_a_q;
+    shift_b_q      <= shift_a_q;
   end
 
   // Multiply
@@ -192,7 +199,7 @@ module oyx_eq_mac
     k1_q      <= k1_d;
     k2_q      <= k2_d;
     k3_q      <= k3_d;
-    shift_b_q <= shift_p_q;
+    shift_c_q <= shift_b_q;
   end
 
   // Combine the complex products and add antenna pairs
@@ -212,7 +219,7 @@ module oyx_eq_mac
   always_ff @(posedge clk_i) begin
     pair_re_q <= pair_re_d;
     pair_im_q <= pair_im_d;
-    shift_c_q <= shift_b_q;
+    shift_d_q <= shift_c_q;
   end
 
   // Finish the sums
@@ -228,14 +235,14 @@ module oyx_eq_mac
   always_ff @(posedge clk_i) begin
     acc_re_q  <= acc_re_d;
     acc_im_q  <= acc_im_d;
-    shift_d_q <= shift_c_q;
+    shift_e_q <= shift_d_q;
   end
 
   // Apply the row exponent
   always_comb begin
     for (int l = 0; l < Layers; l++) begin
-      scaled_re_d[l] = scale(acc_re_q[l], shift_d_q[l]);
-      scaled_im_d[l] = scale(acc_im_q[l], shift_d_q[l]);
+      scaled_re_d[l] = scale(acc_re_q[l], shift_e_q[l]);
+      scaled_im_d[l] = scale(acc_im_q[l], shift_e_q[l]);
     end
   end
 
