@@ -112,7 +112,7 @@ dv/tb/tests.txt, run by make test.
        8 cycles per RE.
      - Medium
      - Both banks are placed in one 16 x 512 array with one read and one
-       write port, built from eight fakeregfile_64x64. Row exponents and
+       write port, built from twelve fakeregfile_32x46. Row exponents and
        per-layer values are kept in flops.
      - make elab (macro count); perf_slot (4 cycles per RE at 8 x 8)
    * - DR11

@@ -289,8 +289,8 @@ integer as with four multipliers. With four multipliers per product, make
 synth with SYNTH_UNIT=oyx_eq gave 135,790 standard cells and 17,047 um2, so
 the three-multiplier form saves 16% of the cells and 13% of the cell area.
 
-No stage behind the issue stage can stall, and every RAM is read once per
-item. An item is issued only while fewer than 9 items are counted between
+No stage behind the issue stage can stall, so no RAM read is ever
+repeated. An item is issued only while fewer than 9 items are counted between
 the issue stage and the FIFO output, so the FIFO can never overflow and
 item_ready_i reaches the FIFO alone. The nine entries cover the eight
 cycles from issue to the FIFO output and the cycle in which a popped entry
