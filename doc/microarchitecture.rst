@@ -289,10 +289,11 @@ in push order.
 Filter store, equalizer and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-oyx_fbuf holds both banks in one 16 x 512 register file of eight
-fakeregfile_64x64. Word bank 8 + task 4 + layer / 2 holds two filter rows,
-the even layer in bits 255:0 and the odd layer in bits 511:256, so a row
-write touches four of the eight macros. Row exponents, weights, reports and
+oyx_fbuf holds both banks in one 16 x 512 register file of twelve
+fakeregfile_32x46. Word bank 8 + task 4 + layer / 2 holds two filter rows,
+the even layer in bits 255:0 and the odd layer in bits 511:256. A row write
+enables every macro and masks the bits of the other row, because the row
+boundary falls inside the sixth macro. Row exponents, weights, reports and
 the task flags are kept in flops. A weight is kept in 20 bits, with we in bits
 19:15 and wm without its leading one in bits 14:0, so a zero weight is
 stored as 0.
@@ -300,12 +301,32 @@ stored as 0.
 oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
 block's credits after its last read. For each pair it first sends the
 report items of both tasks, then one item per RE and layer pair. An issue
-stage reads two filter rows and one RE of samples, and five stages follow:
-the 16 complex products, two stages of adder tree, the row exponent shift
-with rounding and saturation, and the output register. One RE takes
-ceil(N/2) cycles, so an 8 x 8 PRB of 12 symbols takes 576 cycles of MAC work
-and 585 cycles with its report items and the gap between pairs. A killed
-pair reads no IQ and sends its items without MAC work.
+stage reads two filter rows and one RE of samples, and a read stage and six
+MAC stages follow: the registered RAM outputs, the selected samples with the
+operand sums, the products, two stages of adder tree and the row exponent
+shift. Rounding and saturation complete the item as it is written into a
+9-entry output FIFO. One RE takes ceil(N/2) cycles, so an 8 x 8 PRB of 12
+symbols takes 576 cycles of MAC work and 585 cycles with its report items
+and the gap between pairs. A killed pair reads no IQ and sends its items
+without MAC work.
+
+A complex product of a sample a + jb and a filter entry c + jd takes three
+real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
+part is k1 - k3 and the imaginary part k1 + k2. The 17-bit sums are formed in
+the stage before the products, a + b once per antenna for both layers and
+d - c and c + d once per coefficient, so the 16 complex products take 48
+multipliers of 16 x 17 bits. Every step is exact, and the result is the same
+integer as with four multipliers. With four multipliers per product, make
+synth with SYNTH_UNIT=oyx_eq gave 135,790 standard cells and 17,047 um2, so
+the three-multiplier form saves 16% of the cells and 13% of the cell area.
+
+No stage behind the issue stage can stall, so no RAM read is ever
+repeated. An item is issued only while fewer than 9 items are counted between
+the issue stage and the FIFO output, so the FIFO can never overflow and
+item_ready_i reaches the FIFO alone. The nine entries cover the eight
+cycles from issue to the FIFO output and the cycle in which a popped entry
+returns its credit, so the equalizer keeps one item per cycle as long as
+demap takes one per cycle.
 
 oyx_demap takes one item per cycle through six stages: the scaled symbol z,
 the distance term of every bit, the two partial products of wm and the term,
@@ -594,7 +615,7 @@ of the macros are in rtl/macros.
      - 2 fakeregfile_64x64
    * - Filter banks (oyx_fbuf)
      - 16 x 512
-     - 8 fakeregfile_64x64
+     - 12 fakeregfile_32x46
    * - IQ buffer (oyx_eq)
      - 128 x 256
      - 4 fakeregfile_128x64
@@ -602,8 +623,15 @@ of the macros are in rtl/macros.
      - 64 x 288
      - 5 fakeregfile_64x64
 
-make elab reports the macro count of the whole design (25 fakeregfile_64x64
-and 5 fakeregfile_128x64).
+A user can ask the wrapper for fakeregfile_32x46 (parameter Shallow) when
+its array has at most 32 words. oyx_fbuf does, because its 16 words would
+fill a quarter of a 64-word macro. The filter banks hold 8,192 bits, and the
+twelve 32 x 46 macros place 17,664 bits on 1,226 um2, against 32,768 bits
+on 1,873 um2 for eight fakeregfile_64x64 (macro outlines from the LEF
+files).
+
+make elab reports the macro count of the whole design (17 fakeregfile_64x64,
+12 fakeregfile_32x46 and 5 fakeregfile_128x64).
 
 Formats
 -------
@@ -665,3 +693,68 @@ engine waits on the bank ping-pong for the rest. The slot job
 up to 200 cycles and 25% ready gaps) runs in about 161,000 cycles against
 184,000.
 
+
+Reduced equalizer for layout
+----------------------------
+
+oyx_eq is too large to be laid out whole on the reference flow, so you can
+build it with half its MAC array. The parameter LayersPerCycle of oyx_eq
+sets how many layers the array serves per cycle, and oyx_top passes its own
+parameter EqLayersPerCycle down to it. The product and every test use the
+default of 2.
+
+With 1, the array holds 8 complex MACs. A layer pair with MAC work is then
+issued as two beats, the even layer and then the odd one, and both beats
+read the same filter word and IQ beat. The symbol of the even layer waits in
+a holding register until the odd one completes the item. Report items,
+killed items and the single last layer of an odd N take one beat. The
+results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Setting
+   * - Verilator harness
+     - make -C dv/tb build BUILD=$PWD/build/tb_eq1 VERILATOR="verilator -GEqLayersPerCycle=1"
+   * - Synthesis of oyx_eq alone
+     - SYNTH_UNIT=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make synth
+   * - Layout of oyx_eq
+     - PNR_UNITS=oyx_eq PNR_MAX_CELLS=70000 VERILOG_TOP_PARAMS="LayersPerCycle 1" make pnr
+
+The flow passes VERILOG_TOP_PARAMS to the slang frontend as a top-level
+parameter override. slang ignores an override that names no parameter of the
+top module, so in a make pnr run of several units only oyx_eq is reduced.
+
+make synth with SYNTH_UNIT=oyx_eq gives the figures below at the slow
+corner before placement. The four IQ buffer macros (1,124 um2) are not in
+the cell area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LayersPerCycle
+     - Standard cells
+     - Cell area (um2)
+     - Worst setup slack (ps)
+   * - 2
+     - 114,504
+     - 14,858
+     - +758
+   * - 1
+     - 66,478
+     - 8,777
+     - +823
+
+The reduced equalizer is still about 6,500 cells above the 60,000 that one
+layout on the reference machine can take, and above the default 40,000-cell
+limit of make pnr, which is why the layout setting above raises
+PNR_MAX_CELLS. The next step would halve the antennas the array takes per
+cycle and accumulate two beats per layer. The sample select, the output FIFO
+and the item pipeline do not shrink with either setting.
+
+On the reduced harness, 38 of the 39 tests of the top, wide, corner,
+recovery and slot groups of dv/tb/tests.txt pass bit-exact.
+err_slot_8x8_last_write reaches its 250,000-cycle watchdog before the write
+error that it waits for, because the slot job takes 318,268 cycles at this
+setting (test perf_slot).
