@@ -71,10 +71,13 @@ dv/tb/tests.txt, run by make test.
        never sends WLAST and hangs the bus.
      - High
      - A killed job is drained and never cut. Items in flight finish marked
-       killed, and the DMA supplies items without data for requests it no
-       longer issues. A burst whose AW has been issued sends all its W beats,
-       with zero strobes if the data was dropped. rsqrt results carry client
-       and slot, and a slot is reused only after its marker has left pack.
+       killed. The DMA makes every read of each command it has accepted, all
+       of them reads of the job's own H, noise and IQ items, and passes on
+       the data of a command marked killed with the killed bit set. Every
+       LLR block and SINR report of the job that reaches pack is written as a
+       normal block to the job's own LLR and SINR areas, so no burst is cut
+       or dropped. rsqrt results carry client and slot, and a slot is reused
+       only after its marker has left pack.
      - err_read_h, err_read_noise, err_read_iq, err_write_llr, err_write_sinr, err_slot_8x8_read, err_slot_8x8_write, abort_mid_job
    * - DR7
      - With 5 records unpopped, 4 jobs started and 12 descriptors queued,

@@ -478,7 +478,8 @@ of one slot from first to last. A block is written as one burst, or two when
 it crosses a 4 KB boundary, and a burst is issued only when all its beats are
 in the 64-beat write buffer, so a block must not exceed 64 beats. W beats of
 a burst start after its AW has been accepted and follow each other without a
-gap. A beat marked killed is written with zero strobes.
+gap. Blocks of a killed job are written like any other, and the killed bit
+of a write beat must be low.
 
 .. list-table::
    :header-rows: 1
@@ -496,7 +497,8 @@ gap. A beat marked killed is written with zero strobes.
      - One-cycle pulse in the cycle after a SLVERR or DECERR write response,
        with the slot and the start address of the burst
 
-kill_i is not used yet, and a killed command is read like any other.
+The DMA does not look at kills. A killed command is read like any other, and
+its beats carry the killed bit.
 
 Packing
 ~~~~~~~

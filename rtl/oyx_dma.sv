@@ -10,12 +10,6 @@ module oyx_dma
     input logic rst_ni,
     input logic clear_i,
 
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Killed commands arrive marked by oyx_job and are read like any other,
-    // so the per-slot kill is not used yet.
-    input logic [NumSlots-1:0] kill_i,
-    /* verilator lint_on UNUSEDSIGNAL */
-
     // Stream commands
     input  logic    hn_cmd_valid_i,
     input  rd_cmd_t hn_cmd_i,

@@ -56,7 +56,6 @@ module oyx_dma_wr
   beat_addr_t                              open_addr_q;
   wr_burst_t                               closed;
   logic                                    closed_ready;
-  strb_t                                   in_strb;
 
   // Write buffer
   logic       [ WrBufAddrW-1:0]            wptr_q;
@@ -127,9 +126,6 @@ module oyx_dma_wr
   assign in_starts = wr_i.first || (in_addr[PageBeatW-1:0] == '0);
   assign in_ends = wr_i.last || (in_addr[PageBeatW-1:0] == PageLastBeat);
 
-  // Dropped data goes out with zero strobes
-  assign in_strb = wr_i.killed ? '0 : wr_i.strb;
-
   // Follow the burst being filled
   always_comb begin
     open_addr_d = open_addr_q;
@@ -194,7 +190,7 @@ module oyx_dma_wr
       .clk_i  (clk_i),
       .we_i   (in_fire),
       .waddr_i(wptr_q),
-      .wdata_i({in_strb, wr_i.data}),
+      .wdata_i({wr_i.strb, wr_i.data}),
       .re_i   (w_issue),
       .raddr_i(rptr_q),
       .rdata_o({ram_strb, ram_data})
@@ -474,6 +470,9 @@ module oyx_dma_wr
 
   // Beat intake
   `OYX_ASSERT_STABLE(BeatHeld, wr_valid_i, wr_ready_o, wr_i)
+
+  // Blocks of a killed job are written like any other, so pack never marks a beat killed
+  `OYX_ASSERT_NEVER(KilledBeat, wr_valid_i && wr_i.killed)
   for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
     `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
   end

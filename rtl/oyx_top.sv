@@ -95,7 +95,11 @@ module oyx_top
 
   // Job contexts and kills
   job_ctx_t      [  NumSlots-1:0]                ctx;
+  // No unit reads the kills, because killed items are marked by oyx_job, but
+  // the testbench watches them
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [  NumSlots-1:0]                kill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stream commands
   logic                                          hn_cmd_valid;
@@ -249,7 +253,6 @@ module oyx_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .clear_i        (soft_clear),
-      .kill_i         (kill),
       .hn_cmd_valid_i (hn_cmd_valid),
       .hn_cmd_i       (hn_cmd),
       .hn_cmd_ready_o (hn_cmd_ready),

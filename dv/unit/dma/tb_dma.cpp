@@ -183,7 +183,6 @@ struct WrIn {
   uint32_t addr;
   bool first;
   bool last;
-  bool killed;
   uint32_t strb;
   Beat data;
 };
@@ -310,7 +309,7 @@ class Bench {
     }
   }
 
-  void add_block(int slot, uint32_t start, int bytes, bool killed) {
+  void add_block(int slot, uint32_t start, int bytes) {
     const uint32_t first = start / kBeatBytes;
     const uint32_t last = (start + bytes - 1) / kBeatBytes;
     uint32_t piece = first;
@@ -320,17 +319,16 @@ class Bench {
       in.addr = beat * kBeatBytes;
       in.first = beat == first;
       in.last = beat == last;
-      in.killed = killed;
       for (int i = 0; i < kBeatBytes; i++) {
         const uint32_t addr = beat * kBeatBytes + i;
         const bool inside = addr >= start && addr < start + static_cast<uint32_t>(bytes);
         if (inside) in.strb |= 1u << i;
         in.data[i] = static_cast<uint8_t>(rng_.next());
-        if (inside && !killed) wexp_[beat][i] = in.data[i];
-        if (inside && !killed) wexp_mask_[beat] |= 1u << i;
+        if (inside) wexp_[beat][i] = in.data[i];
+        if (inside) wexp_mask_[beat] |= 1u << i;
       }
       wr_to_send_.push_back(in);
-      exp_w_.push_back({in.data, killed ? 0u : in.strb});
+      exp_w_.push_back({in.data, in.strb});
       const bool piece_end = beat == last || (beat + 1) % kPageBeats == 0;
       if (piece_end) {
         exp_aw_.push_back({piece * kBeatBytes, static_cast<int>(beat - piece), slot});
@@ -440,7 +438,6 @@ class Bench {
 
   void idle_inputs() {
     dut_->clear_i = 0;
-    dut_->kill_i = 0;
     dut_->hn_cmd_valid_i = 0;
     dut_->iq_cmd_valid_i = 0;
     dut_->hn_credit_i = 0;
@@ -500,7 +497,6 @@ class Bench {
   // Drive every input for the coming edge
   void drive() {
     dut_->clear_i = clear_next_;
-    dut_->kill_i = static_cast<uint8_t>(rng_.below(16));
 
     // Commands
     for (int s = 0; s < kNumStreams; s++) {
@@ -540,7 +536,7 @@ class Bench {
       const WrIn& in = wr_to_send_.front();
       put_beat(dut_->wr_i, in.data);
       put_bits(dut_->wr_i, kWrStrb, 32, in.strb);
-      put_bits(dut_->wr_i, kWrKilled, 1, in.killed);
+      put_bits(dut_->wr_i, kWrKilled, 1, 0);
       put_bits(dut_->wr_i, kWrLast, 1, in.last);
       put_bits(dut_->wr_i, kWrFirst, 1, in.first);
       put_bits(dut_->wr_i, kWrAddr, 32, in.addr);
@@ -948,7 +944,6 @@ class Traffic {
       cursor_ += static_cast<uint32_t>(rng_.range(1, 40)) * 2;
     }
     const int slot = rng_.range(0, kNumSlots - 1);
-    const bool killed = rng_.chance(0.05);
     const bool error = rng_.chance(error_rate);
     const uint32_t region = bench_.write_base() + (error ? kWriteErrOffset : 0);
     if (rng_.chance(0.15)) {
@@ -956,11 +951,11 @@ class Traffic {
       const uint32_t beat = (cursor_ + kBeatBytes - 1) & ~static_cast<uint32_t>(kBeatBytes - 1);
       const uint32_t start = beat + (rng_.chance(0.5) ? 16u : 0u);
       const int bytes = 2 * rng_.range(1, 8);
-      bench_.add_block(slot, region + start % (kEpochSize / 2), bytes, killed);
+      bench_.add_block(slot, region + start % (kEpochSize / 2), bytes);
       cursor_ = start + static_cast<uint32_t>(bytes);
     } else {
       const int bytes = 12 * kLayers[rng_.below(5)] * kQm[rng_.below(4)];
-      bench_.add_block(slot, region + cursor_ % (kEpochSize / 2), bytes, killed);
+      bench_.add_block(slot, region + cursor_ % (kEpochSize / 2), bytes);
       cursor_ += static_cast<uint32_t>(bytes);
     }
     if (cursor_ >= kEpochSize / 2 - 0x10000) cursor_ = 0;
@@ -1004,11 +999,11 @@ void queue_edges(Bench& bench) {
     const uint32_t edge = base + kPageBytes * static_cast<uint32_t>(i + 1);
     const int bytes = 2 * (1 + (i * 37) % 400);
     const uint32_t start = edge - static_cast<uint32_t>((i * 53) % (bytes + 64)) * 2 % 1024;
-    bench.add_block(i % kNumSlots, start & ~1u, bytes, false);
+    bench.add_block(i % kNumSlots, start & ~1u, bytes);
   }
-  bench.add_block(1, base + 0x00100000u - 800, 800, false);
-  bench.add_block(2, base + 0x00100000u, 768, false);
-  bench.add_block(3, base + 0x00101000u - 768, 768, false);
+  bench.add_block(1, base + 0x00100000u - 800, 800);
+  bench.add_block(2, base + 0x00100000u, 768);
+  bench.add_block(3, base + 0x00101000u - 768, 768);
 }
 
 bool run_seed(int argc, char** argv, uint64_t seed) {
@@ -1115,7 +1110,7 @@ bool run_bandwidth(int argc, char** argv) {
     Bench bench(argc, argv, 101);
     bench.reset(5);
     bench.profile.wr_rate = 1.0;
-    for (int i = 0; i < 300; i++) bench.add_block(i % kNumSlots, kWriteBase + 768u * static_cast<uint32_t>(i), 768, false);
+    for (int i = 0; i < 300; i++) bench.add_block(i % kNumSlots, kWriteBase + 768u * static_cast<uint32_t>(i), 768);
     const uint64_t start = bench.cycle();
     if (!bench.drain("write rate", 200000)) return false;
     const double rate = static_cast<double>(bench.wr_beats) / static_cast<double>(bench.cycle() - start);
