@@ -40,9 +40,7 @@ package oyx_dma_pkg;
     beat_addr_t           addr;
   } rd_burst_t;
 
-  // Write buffer
-  localparam int unsigned WrBufAddrW = $clog2(WrBufBeats);
-  localparam int unsigned WrBufLevelW = $clog2(WrBufBeats + 1);
+  // Complete write bursts waiting for AW
   localparam int unsigned WrBurstDepth = 8;
 
   // Write burst complete in the buffer

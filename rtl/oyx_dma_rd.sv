@@ -5,7 +5,10 @@
 module oyx_dma_rd
   import oyx_pkg::*;
   import oyx_dma_pkg::*;
-(
+#(
+    parameter int unsigned HnCredits = HnStageBeats,
+    parameter int unsigned IqCredits = IqBufBeats
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -49,8 +52,8 @@ module oyx_dma_rd
 );
 
   localparam logic [CreditW-1:0] CreditCap[NumStreams] = '{
-      CreditW'(HnStageBeats),
-      CreditW'(IqBufBeats)
+      CreditW'(HnCredits),
+      CreditW'(IqCredits)
   };
   localparam logic [AxiIdW-1:0] StreamId[NumStreams] = '{ArIdHn, ArIdIq};
   localparam int unsigned TrackW = $clog2(MaxReadsOutstanding + 1);

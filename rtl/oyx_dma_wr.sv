@@ -5,7 +5,9 @@
 module oyx_dma_wr
   import oyx_pkg::*;
   import oyx_dma_pkg::*;
-(
+#(
+    parameter int unsigned BufBeats = WrBufBeats
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -42,82 +44,89 @@ module oyx_dma_wr
     output logic              m_axi_bready_o
 );
 
-  localparam logic [WrBufLevelW-1:0] BufFull = WrBufLevelW'(WrBufBeats);
+  localparam int unsigned BufAddrW = $clog2(BufBeats);
+  localparam int unsigned BufLevelW = $clog2(BufBeats + 1);
+  localparam logic [BufLevelW-1:0] BufFull = BufLevelW'(BufBeats);
   localparam logic [PageBeatW-1:0] PageLastBeat = '1;
 
+  // The buffer pointers wrap by overflow
+  if (BufBeats != (1 << BufAddrW)) begin : gen_bad_depth
+    $fatal(1, "BufBeats must be a power of two");
+  end
+
   // Beat intake
-  logic                                    in_fire;
-  logic                                    in_starts;
-  logic                                    in_ends;
-  beat_addr_t                              in_addr;
-  logic       [    AxiLenW-1:0]            open_cnt_d;
-  logic       [    AxiLenW-1:0]            open_cnt_q;
-  beat_addr_t                              open_addr_d;
-  beat_addr_t                              open_addr_q;
-  wr_burst_t                               closed;
-  logic                                    closed_ready;
+  logic                                  in_fire;
+  logic                                  in_starts;
+  logic                                  in_ends;
+  beat_addr_t                            in_addr;
+  logic       [  AxiLenW-1:0]            open_cnt_d;
+  logic       [  AxiLenW-1:0]            open_cnt_q;
+  beat_addr_t                            open_addr_d;
+  beat_addr_t                            open_addr_q;
+  wr_burst_t                             closed;
+  logic                                  closed_ready;
 
   // Write buffer
-  logic       [ WrBufAddrW-1:0]            wptr_q;
-  logic       [ WrBufAddrW-1:0]            rptr_q;
-  logic       [WrBufLevelW-1:0]            level_d;
-  logic       [WrBufLevelW-1:0]            level_q;
-  beat_t                                   ram_data;
-  strb_t                                   ram_strb;
+  logic       [ BufAddrW-1:0]            wptr_q;
+  logic       [ BufAddrW-1:0]            rptr_q;
+  logic       [BufLevelW-1:0]            level_d;
+  logic       [BufLevelW-1:0]            level_q;
+  beat_t                                 ram_data;
+  strb_t                                 ram_strb;
 
   // Address channel
-  logic                                    ready_valid;
-  wr_burst_t                               ready_burst;
-  logic                                    aw_load;
-  logic                                    aw_fire;
-  logic                                    awvalid_d;
-  logic                                    awvalid_q;
-  addr_t                                   awaddr_d;
-  addr_t                                   awaddr_q;
-  logic       [    AxiLenW-1:0]            awlen_d;
-  logic       [    AxiLenW-1:0]            awlen_q;
-  logic       [     WrOutW-1:0]            out_d;
-  logic       [     WrOutW-1:0]            out_q;
-  logic                                    resp_ready;
-  logic                                    resp_valid;
-  wr_resp_t                                resp_head;
-  logic       [     WrOutW-1:0]            resp_level;
+  logic                                  ready_valid;
+  wr_burst_t                             ready_burst;
+  logic                                  aw_load;
+  logic                                  aw_fire;
+  logic                                  awvalid_d;
+  logic                                  awvalid_q;
+  addr_t                                 awaddr_d;
+  addr_t                                 awaddr_q;
+  logic       [  AxiLenW-1:0]            awlen_d;
+  logic       [  AxiLenW-1:0]            awlen_q;
+  logic       [   WrOutW-1:0]            out_d;
+  logic       [   WrOutW-1:0]            out_q;
+  logic                                  resp_ready;
+  logic                                  resp_valid;
+  wr_resp_t                              resp_head;
+  logic       [   WrOutW-1:0]            resp_level;
 
   // Data channel
-  logic                                    wq_ready;
-  logic                                    wq_valid;
-  logic       [    AxiLenW-1:0]            wq_len;
-  logic                                    w_issue;
-  logic                                    w_burst_end;
-  logic                                    w_pop;
-  logic       [            1:0]            w_occ;
-  logic       [    AxiLenW-1:0]            w_cnt_q;
-  logic                                    inflight_q;
-  logic                                    inflight_last_q;
-  logic                                    wvalid_d;
-  logic                                    wvalid_q;
-  logic                                    wlast_d;
-  logic                                    wlast_q;
-  beat_t                                   wdata_d;
-  beat_t                                   wdata_q;
-  strb_t                                   wstrb_d;
-  strb_t                                   wstrb_q;
-  logic                                    skid_valid_d;
-  logic                                    skid_valid_q;
-  logic                                    skid_last_q;
-  beat_t                                   skid_data_q;
-  strb_t                                   skid_strb_q;
-  logic                                    skid_load;
+  logic                                  wq_ready;
+  logic                                  wq_valid;
+  logic       [  AxiLenW-1:0]            wq_len;
+  logic                                  w_issue;
+  logic                                  w_burst_end;
+  logic                                  w_pop;
+  logic       [          1:0]            w_occ;
+  logic       [  AxiLenW-1:0]            w_cnt_q;
+  logic                                  inflight_q;
+  logic                                  inflight_last_q;
+  logic                                  wvalid_d;
+  logic                                  wvalid_q;
+  logic                                  wlast_d;
+  logic                                  wlast_q;
+  beat_t                                 wdata_d;
+  beat_t                                 wdata_q;
+  strb_t                                 wstrb_d;
+  strb_t                                 wstrb_q;
+  logic                                  skid_valid_d;
+  logic                                  skid_valid_q;
+  logic                                  skid_last_q;
+  beat_t                                 skid_data_q;
+  strb_t                                 skid_strb_q;
+  logic                                  skid_load;
 
   // Responses and slot activity
-  logic                                    bready_q;
-  logic                                    b_fire;
-  logic                                    b_err;
-  logic                                    err_valid_q;
-  slot_t                                   err_slot_q;
-  addr_t                                   err_addr_q;
-  logic       [   NumSlots-1:0][PendW-1:0] pend_d;
-  logic       [   NumSlots-1:0][PendW-1:0] pend_q;
+  logic                                  bready_q;
+  logic                                  b_fire;
+  logic                                  b_err;
+  logic                                  err_valid_q;
+  slot_t                                 err_slot_q;
+  addr_t                                 err_addr_q;
+  logic       [ NumSlots-1:0][PendW-1:0] pend_d;
+  logic       [ NumSlots-1:0][PendW-1:0] pend_q;
 
   // Take a beat only when the buffer and the burst queue have room
   assign wr_ready_o = (level_q != BufFull) && closed_ready;
@@ -184,7 +193,7 @@ module oyx_dma_wr
 
   // Store beats in arrival order, strobes beside the data
   oyx_ram_1r1w #(
-      .Depth(WrBufBeats),
+      .Depth(BufBeats),
       .Width(AxiStrbW + AxiDataW)
   ) u_buffer (
       .clk_i  (clk_i),
@@ -218,8 +227,8 @@ module oyx_dma_wr
       rptr_q  <= '0;
       level_q <= '0;
     end else begin
-      wptr_q  <= wptr_q + WrBufAddrW'(in_fire);
-      rptr_q  <= rptr_q + WrBufAddrW'(w_issue);
+      wptr_q  <= wptr_q + BufAddrW'(in_fire);
+      rptr_q  <= rptr_q + BufAddrW'(w_issue);
       level_q <= level_d;
     end
   end
@@ -466,7 +475,7 @@ module oyx_dma_wr
   `OYX_ASSERT_NEVER(SkidOverrun, inflight_q && skid_valid_q)
 
   // A burst must fit in the buffer, or it would never be issued
-  `OYX_ASSERT(BurstFitsBuffer, (in_fire && !in_starts) |-> (32'(open_cnt_q) < WrBufBeats))
+  `OYX_ASSERT(BurstFitsBuffer, (in_fire && !in_starts) |-> (32'(open_cnt_q) < BufBeats))
 
   // Beat intake
   `OYX_ASSERT_STABLE(BeatHeld, wr_valid_i, wr_ready_o, wr_i)

@@ -1,4 +1,7 @@
-# Outstanding read bursts and destination credits of oyx_dma_rd
+# Outstanding read bursts and destination credits of oyx_dma_rd, with 3 H and 5 IQ credits
+#
+# outstanding, idle and credits are unbounded proofs by k-induction at k = 1. cover reaches eight
+# bursts outstanding, and both buffers filled and drained, within 24 cycles.
 
 [tasks]
 outstanding
@@ -11,21 +14,21 @@ outstanding: mode prove
 outstanding: depth 1
 idle: mode prove
 idle: depth 1
-credits: mode bmc
-credits: depth 10
+credits: mode prove
+credits: depth 1
 cover: mode cover
 cover: depth 24
 
 [engines]
 outstanding: smtbmc yices
 idle: smtbmc bitwuzla
-credits: smtbmc yices
-cover: smtbmc yices
+credits: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 outstanding: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
 idle: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_IDLE oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
-credits: read_slang -DSYNTHESIS -DOYX_FV_CREDITS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+credits: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_CREDITS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
 cover: read_slang -DSYNTHESIS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
 prep -top oyx_dma_rd_fv
 async2sync

@@ -1,4 +1,7 @@
-# Outstanding write bursts and the write buffer of oyx_dma_wr
+# Outstanding write bursts and the write buffer of oyx_dma_wr, with a 4-beat buffer
+#
+# outstanding, idle and buffer are unbounded proofs by k-induction at k = 1. cover reaches eight
+# bursts outstanding and a full buffer that drains to empty, within 24 cycles.
 
 [tasks]
 outstanding
@@ -11,21 +14,21 @@ outstanding: mode prove
 outstanding: depth 1
 idle: mode prove
 idle: depth 1
-buffer: mode bmc
-buffer: depth 12
+buffer: mode prove
+buffer: depth 1
 cover: mode cover
 cover: depth 24
 
 [engines]
 outstanding: smtbmc yices
 idle: smtbmc bitwuzla
-buffer: smtbmc yices
-cover: smtbmc yices
+buffer: smtbmc bitwuzla
+cover: smtbmc bitwuzla
 
 [script]
 outstanding: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_ram_1r1w_free.sv oyx_dma_wr.sv oyx_dma_wr_fv.sv --top oyx_dma_wr_fv
-idle: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_IDLE oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_ram_1r1w_free.sv oyx_dma_wr.sv oyx_dma_wr_fv.sv --top oyx_dma_wr_fv
-buffer: read_slang -DSYNTHESIS -DOYX_FV_BUFFER oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_ram_1r1w_free.sv oyx_dma_wr.sv oyx_dma_wr_fv.sv --top oyx_dma_wr_fv
+idle: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_IDLE -DOYX_FV_BUFFER oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_ram_1r1w_free.sv oyx_dma_wr.sv oyx_dma_wr_fv.sv --top oyx_dma_wr_fv
+buffer: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_BUFFER oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_ram_1r1w_free.sv oyx_dma_wr.sv oyx_dma_wr_fv.sv --top oyx_dma_wr_fv
 cover: read_slang -DSYNTHESIS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_ram_1r1w_free.sv oyx_dma_wr.sv oyx_dma_wr_fv.sv --top oyx_dma_wr_fv
 prep -top oyx_dma_wr_fv
 async2sync

@@ -21,13 +21,16 @@ module oyx_dma_rd_fv
     input logic                     m_axi_rvalid_i
 );
 
+  // Small destination buffers, so that a short trace fills and empties them
+  localparam int unsigned HnCredits = 3;
+  localparam int unsigned IqCredits = 5;
   localparam int unsigned CountW = 9;
   localparam int unsigned TrackDepth = MaxReadsOutstanding;
   localparam int unsigned TrackPtrW = $clog2(TrackDepth);
   localparam int unsigned TrackLevelW = $clog2(TrackDepth + 1);
   localparam int unsigned CmdPtrW = $clog2(CmdQueueDepth);
   localparam int unsigned CmdLevelW = $clog2(CmdQueueDepth + 1);
-  localparam logic [NumStreams-1:0][CountW-1:0] Cap = {CountW'(IqBufBeats), CountW'(HnStageBeats)};
+  localparam logic [NumStreams-1:0][CountW-1:0] Cap = {CountW'(IqCredits), CountW'(HnCredits)};
 
   logic                    hn_cmd_ready;
   logic                    iq_cmd_ready;
@@ -45,7 +48,10 @@ module oyx_dma_rd_fv
   logic                    m_axi_arvalid;
   logic                    m_axi_rready;
 
-  oyx_dma_rd dut (
+  oyx_dma_rd #(
+      .HnCredits(HnCredits),
+      .IqCredits(IqCredits)
+  ) dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
@@ -120,12 +126,17 @@ module oyx_dma_rd_fv
     end
   end
 
-  // Environment: commands with beats, a slave that answers only accepted bursts on known IDs,
-  // a consumer that returns only beats it holds, and a clear only with no transfer outstanding
+  // Environment: commands with beats that fit the buffer, a slave that answers only accepted
+  // bursts on known IDs, a consumer that returns only beats it holds, and a clear only with no
+  // transfer outstanding
   always_comb begin
     if (first_q) assume (!rst_ni);
-    if (hn_cmd_valid_i && !hn_cmd_i.is_noise) assume (hn_cmd_i.beats != '0);
-    if (iq_cmd_valid_i && !iq_cmd_i.is_noise) assume (iq_cmd_i.beats != '0);
+    if (hn_cmd_valid_i && !hn_cmd_i.is_noise) begin
+      assume ((hn_cmd_i.beats != '0) && (32'(hn_cmd_i.beats) <= HnCredits));
+    end
+    if (iq_cmd_valid_i && !iq_cmd_i.is_noise) begin
+      assume ((iq_cmd_i.beats != '0) && (32'(iq_cmd_i.beats) <= IqCredits));
+    end
     if (m_axi_rvalid_i) begin
       assume ((m_axi_rid_i == ArIdHn) || (m_axi_rid_i == ArIdIq));
       assume (bus_q[r_iq] != '0);
@@ -287,18 +298,21 @@ module oyx_dma_rd_fv
 `endif
 
 `ifdef OYX_FV_CREDITS
-  // Count the beats of tracked bursts. The credit checks are bounded only, because an exact beat
-  // count over the tracker does not close by induction within the time budget.
-  logic [NumStreams-1:0][CountW-1:0] track_beats_q;
+  // Count the beats of the live tracked bursts
+  logic [NumStreams-1:0][31:0] track_beats;
+  logic [NumStreams-1:0]       cmd_ok;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int s = 0; s < NumStreams; s++) begin
-      if (!rst_ni || clear_i) begin
-        track_beats_q[s] <= '0;
-      end else begin
-        track_beats_q[s] <= track_beats_q[s] +
-            (dut.grant[s] ? CountW'(dut.burst_beats[s]) : '0) -
-            ((r_fire && r_end && (r_iq == (s == StreamIq))) ? CountW'(dut.track[s].len) + 1'b1 : '0);
+      track_beats[s] = '0;
+      for (int i = 0; i < TrackDepth; i++) begin
+        if (track_live[s][i]) track_beats[s] += 32'(track_mem[s][i].len) + 1;
+      end
+      cmd_ok[s] = 1'b1;
+      for (int i = 0; i < CmdQueueDepth; i++) begin
+        if (cmd_live[s][i] && !cmd_mem[s][i].is_noise) begin
+          if ((cmd_mem[s][i].beats == '0) || (CountW'(cmd_mem[s][i].beats) > Cap[s])) cmd_ok[s] = 1'b0;
+        end
       end
     end
   end
@@ -308,8 +322,15 @@ module oyx_dma_rd_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       for (int s = 0; s < NumStreams; s++) begin
-        assert (CountW'(dut.credit_q[s]) + track_beats_q[s] - CountW'(dut.beat_cnt_q[s]) +
-                CountW'(dut.beat_valid_q[s]) + held_q[s] == Cap[s]);
+        assert (cmd_ok[s]);
+        if (dut.second_q[s]) assert ((cmd_level[s] != '0) && (dut.cmd_beats[s] > dut.page_left[s]));
+        if (track_level[s] == '0) begin
+          assert (dut.beat_cnt_q[s] == '0);
+        end else begin
+          assert (dut.beat_cnt_q[s] <= track_mem[s][track_rd_ptr[s]].len);
+        end
+        assert (32'(dut.credit_q[s]) + track_beats[s] - 32'(dut.beat_cnt_q[s]) +
+                32'(dut.beat_valid_q[s]) + 32'(held_q[s]) == 32'(Cap[s]));
         assert (CountW'(dut.credit_q[s]) <= Cap[s]);
         if (!clear_i) assert (CountW'(dut.credit_q[s]) + CountW'(credit_ret[s]) <= Cap[s]);
       end
@@ -317,10 +338,24 @@ module oyx_dma_rd_fv
   end
 `endif
 
-  // Reach eight bursts outstanding
+  // Reach eight bursts outstanding, and fill and drain both buffers
+  logic [NumStreams-1:0] filled_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumStreams; s++) begin
+      if (!rst_ni) begin
+        filled_q[s] <= 1'b0;
+      end else if (dut.credit_q[s] == '0) begin
+        filled_q[s] <= 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     if (rst_ni && !first_q) begin
       cover (32'(bus_q[StreamHn]) + 32'(bus_q[StreamIq]) == MaxReadsOutstanding);
+      cover (filled_q[StreamHn] && (held_q[StreamHn] == '0) && (32'(dut.credit_q[StreamHn]) == HnCredits));
+      cover (filled_q[StreamIq] && (held_q[StreamIq] == '0) && (32'(dut.credit_q[StreamIq]) == IqCredits));
     end
   end
 

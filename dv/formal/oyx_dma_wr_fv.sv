@@ -16,11 +16,14 @@ module oyx_dma_wr_fv
     input logic                  m_axi_bvalid_i
 );
 
+  // A small buffer, so that a short trace fills and empties it
+  localparam int unsigned BufBeats = 4;
+  localparam int unsigned BufAddrW = $clog2(BufBeats);
   localparam int unsigned CountW = 5;
   localparam int unsigned QueueDepth = MaxWritesOutstanding;
   localparam int unsigned PtrW = $clog2(QueueDepth);
   localparam int unsigned QueueLevelW = $clog2(QueueDepth + 1);
-  localparam int unsigned BlockW = $clog2(WrBufBeats + 1);
+  localparam int unsigned BlockW = $clog2(BufBeats + 1);
   localparam int unsigned NumQueues = 3;
   localparam int unsigned QueueReady = 0;
   localparam int unsigned QueueResp = 1;
@@ -41,7 +44,9 @@ module oyx_dma_wr_fv
   logic                 m_axi_wvalid;
   logic                 m_axi_bready;
 
-  oyx_dma_wr dut (
+  oyx_dma_wr #(
+      .BufBeats(BufBeats)
+  ) dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .clear_i        (clear_i),
@@ -115,7 +120,7 @@ module oyx_dma_wr_fv
     end
   end
 
-  // Environment: blocks of consecutive beats of one slot and at most 64 beats, a slave that
+  // Environment: blocks of consecutive beats of one slot that fit the buffer, a slave that
   // answers only bursts whose data it has taken, and a clear only with no transfer outstanding
   always_comb begin
     if (first_q) assume (!rst_ni);
@@ -127,7 +132,7 @@ module oyx_dma_wr_fv
         assume (in_addr == next_addr_q);
         assume (wr_i.slot == block_slot_q);
       end
-      if (32'(block_beats_q) == WrBufBeats - 1) assume (wr_i.last);
+      if (32'(block_beats_q) == BufBeats - 1) assume (wr_i.last);
     end
     if (m_axi_bvalid_i) assume ((sent_q != '0) && (m_axi_bid_i == AwIdLlr));
     if (clear_i) assume (idle);
@@ -175,7 +180,7 @@ module oyx_dma_wr_fv
         assert (wr_ptr[q] == PtrW'(rd_ptr[q] + level[q]));
       end
       assert (!(dut.inflight_q && dut.skid_valid_q));
-      assert (32'(block_beats_q) < WrBufBeats);
+      assert (32'(block_beats_q) < BufBeats);
       assert (32'(dut.open_cnt_q) <= 32'(block_beats_q));
       assert ((dut.open_cnt_q != '0) == (in_block_q && (next_addr_q[PageBeatW-1:0] != '0)));
       if (level[QueueData] == '0)
@@ -237,7 +242,7 @@ module oyx_dma_wr_fv
     end
   end
 
-  // Idle slots: no burst open, queued, issued or being sent
+  // Idle slots: no burst open, queued, issued or being sent. W never leads its AW.
   always_comb begin
     if (rst_ni && !first_q) begin
       assert (32'(out_count) == 32'(level[QueueResp]));
@@ -257,27 +262,88 @@ module oyx_dma_wr_fv
         assert ((level[QueueData] != '0) || (dut.inflight_q && dut.inflight_last_q) ||
                 (dut.skid_valid_q && dut.skid_last_q));
       end
+      if (m_axi_wvalid) assert (bus_q > sent_q);
       if (idle) assert ((out_count == '0) && !m_axi_awvalid && !m_axi_wvalid);
     end
   end
 `endif
 
 `ifdef OYX_FV_BUFFER
-  // Buffer level: bounded check only, because an exact beat count over the queues does not
-  // close by induction within the time budget
+  // Count the beats of complete bursts in the burst queue and in the data queue, each checked
+  // against its queue alone, which keeps the induction step small. Every burst fits the buffer,
+  // so the counts stay narrow.
+  localparam int unsigned SumW = 8;
+
+  logic [SumW-1:0] ready_beats_q;
+  logic [SumW-1:0] data_beats_q;
+  logic [SumW-1:0] ready_beats;
+  logic [SumW-1:0] data_beats;
+  logic [SumW-1:0] aw_beats;
+  logic            lengths_ok;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni || clear_i) begin
+      ready_beats_q <= '0;
+      data_beats_q  <= '0;
+    end else begin
+      ready_beats_q <= ready_beats_q +
+          ((in_fire && dut.in_ends) ? SumW'(dut.closed.len) + 1'b1 : '0) -
+          (dut.aw_load ? SumW'(dut.ready_burst.len) + 1'b1 : '0);
+      data_beats_q <= data_beats_q + (aw_fire ? SumW'(m_axi_awlen) + 1'b1 : '0) -
+          ((dut.w_issue && dut.w_burst_end) ? SumW'(dut.wq_len) + 1'b1 : '0);
+    end
+  end
+
+  always_comb begin
+    ready_beats = '0;
+    data_beats = '0;
+    aw_beats = m_axi_awvalid ? SumW'(m_axi_awlen) + 1'b1 : '0;
+    lengths_ok = !m_axi_awvalid || (32'(m_axi_awlen) < BufBeats);
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (live[QueueReady][i]) begin
+        ready_beats += SumW'(ready_mem[i].len) + 1'b1;
+        if (32'(ready_mem[i].len) >= BufBeats) lengths_ok = 1'b0;
+      end
+      if (live[QueueData][i]) begin
+        data_beats += SumW'(data_mem[i]) + 1'b1;
+        if (32'(data_mem[i]) >= BufBeats) lengths_ok = 1'b0;
+      end
+    end
+  end
+
+  // Buffer level: the open burst and every complete burst not yet read out
   always_comb begin
     if (rst_ni && !first_q) begin
-      assert (32'(dut.level_q) <= WrBufBeats);
+      assert (lengths_ok);
+      assert (ready_beats_q == ready_beats);
+      assert (data_beats_q == data_beats);
+      assert (SumW'(dut.level_q) ==
+              SumW'(dut.open_cnt_q) + ready_beats_q + aw_beats + data_beats_q - SumW'(dut.w_cnt_q));
+      assert (32'(dut.level_q) <= BufBeats);
+      assert (dut.wptr_q == BufAddrW'(dut.rptr_q + dut.level_q));
+`ifdef OYX_FV_IDLE
       if (idle) assert (dut.level_q == '0);
-      if (in_fire && !dut.in_starts) assert (32'(dut.open_cnt_q) < WrBufBeats);
+`endif
+      if (in_fire && !dut.in_starts) assert (32'(dut.open_cnt_q) < BufBeats);
     end
   end
 `endif
 
-  // Reach eight bursts outstanding
+  // Reach eight bursts outstanding, and fill and drain the buffer
+  logic filled_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      filled_q <= 1'b0;
+    end else if (32'(dut.level_q) == BufBeats) begin
+      filled_q <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (rst_ni && !first_q) begin
       cover (32'(bus_q) == MaxWritesOutstanding);
+      cover (filled_q && (dut.level_q == '0));
     end
   end
 
