@@ -471,4 +471,109 @@ module oyx_dma_rd
     `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
   end
 
+`ifndef SYNTHESIS
+  // Count bursts on the bus, beats reserved and not delivered, beats held by the consumer, and
+  // commands per slot in the queue and in the tracker
+  logic [NumStreams-1:0]                          ar_stream;
+  logic [NumStreams-1:0]                          burst_done;
+  logic [NumStreams-1:0][  RdOutW-1:0]            bus_q;
+  logic [NumStreams-1:0][        31:0]            reserved_q;
+  logic [NumStreams-1:0][        31:0]            held_q;
+  logic [NumStreams-1:0][NumSlots-1:0][PendW-1:0] queued_q;
+  logic [NumStreams-1:0][NumSlots-1:0][PendW-1:0] tracked_q;
+  logic [NumStreams-1:0][NumSlots-1:0][PendW-1:0] queued_live;
+  logic [NumStreams-1:0][NumSlots-1:0][PendW-1:0] tracked_live;
+  logic [  NumSlots-1:0][        31:0]            pend_sum;
+
+  for (genvar s = 0; s < NumStreams; s++) begin : gen_ref_stream
+    assign ar_stream[s]  = arvalid_q && (arid_q == StreamId[s]);
+    assign burst_done[s] = r_fire && (r_iq == (s == StreamIq)) && r_burst_end;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        bus_q[s]      <= '0;
+        reserved_q[s] <= '0;
+        held_q[s]     <= '0;
+        queued_q[s]   <= '0;
+        tracked_q[s]  <= '0;
+      end else if (clear_i) begin
+        bus_q[s]      <= '0;
+        reserved_q[s] <= '0;
+        held_q[s]     <= '0;
+        queued_q[s]   <= '0;
+        tracked_q[s]  <= '0;
+      end else begin
+        bus_q[s] <= bus_q[s] + RdOutW'(ar_stream[s] && m_axi_arready_i) - RdOutW'(burst_done[s]);
+        reserved_q[s] <= reserved_q[s] + (grant[s] ? 32'(burst_beats[s]) : 32'd0) -
+            32'(r_fire && (r_iq == (s == StreamIq)));
+        held_q[s] <= held_q[s] + 32'(beat_valid_q[s]) - 32'(credit_ret[s]);
+        for (int t = 0; t < NumSlots; t++) begin
+          queued_q[s][t] <= queued_q[s][t] +
+              PendW'(cmd_valid[s] && cmd_ready[s] && (cmd[s].slot == slot_t'(t))) -
+              PendW'(head_pop[s] && (head[s].slot == slot_t'(t)));
+          tracked_q[s][t] <= tracked_q[s][t] + PendW'(head_pop[s] && (head[s].slot == slot_t'(t))) -
+              PendW'(burst_done[s] && track[s].cmd_last && (track[s].slot == slot_t'(t)));
+        end
+      end
+    end
+
+    // Count the live entries of each slot in the queue and the tracker
+    always_comb begin
+      logic [$clog2(CmdQueueDepth)-1:0] cmd_index;
+      logic [$clog2(MaxReadsOutstanding)-1:0] track_index;
+
+      for (int t = 0; t < NumSlots; t++) begin
+        queued_live[s][t]  = '0;
+        tracked_live[s][t] = '0;
+        for (int i = 0; i < CmdQueueDepth; i++) begin
+          cmd_index =
+              $bits(cmd_index)'((32'(gen_stream[s].u_cmd_queue.rd_ptr_q) + 32'(i)) % CmdQueueDepth);
+          if ((32'(i) < 32'(gen_stream[s].u_cmd_queue.level_q)) &&
+              (gen_stream[s].u_cmd_queue.mem_q[cmd_index].slot == slot_t'(t))) begin
+            queued_live[s][t] += 1'b1;
+          end
+        end
+        for (int i = 0; i < MaxReadsOutstanding; i++) begin
+          track_index = $bits(track_index)
+              '((32'(gen_stream[s].u_track.rd_ptr_q) + 32'(i)) % MaxReadsOutstanding);
+          if ((32'(i) < 32'(track_level[s])) && gen_stream[s].u_track.mem_q[track_index].cmd_last &&
+              (gen_stream[s].u_track.mem_q[track_index].slot == slot_t'(t))) begin
+            tracked_live[s][t] += 1'b1;
+          end
+        end
+      end
+    end
+
+    `OYX_ASSERT(TrackMatchesBus, 32'(track_level[s]) == 32'(bus_q[s]) + 32'(ar_stream[s]))
+    `OYX_ASSERT(
+        CreditsAddUp,
+        32'(credit_q[s]) + reserved_q[s] + 32'(beat_valid_q[s]) + held_q[s] == 32'(CreditCap[s]))
+    `OYX_ASSERT(CreditCoversBurst, grant[s] |-> (credit_q[s] >= CreditW'(burst_beats[s])))
+    `OYX_ASSERT(CommandFitsCredits,
+                (cmd_valid[s] && !cmd[s].is_noise) |-> (CreditW'(cmd[s].beats) <= CreditCap[s]))
+    `OYX_ASSERT(BeatCountInBurst,
+                track_valid[s] ? (beat_cnt_q[s] <= track[s].len) : (beat_cnt_q[s] == '0))
+    `OYX_ASSERT(SecondHasCommand, second_q[s] |-> (head_valid[s] && (cmd_beats[s] > page_left[s])))
+    `OYX_ASSERT(SplitThenSecond, (grant[s] && !burst_final[s] && !clear_i) |=> second_q[s])
+    `OYX_ASSERT(SecondIsFinal, (grant[s] && second_q[s]) |-> burst_final[s])
+    `OYX_ASSERT(QueuedMatchesQueue, queued_q[s] == queued_live[s])
+    `OYX_ASSERT(TrackedMatchesTracker, tracked_q[s] == tracked_live[s])
+  end
+
+  always_comb begin
+    for (int t = 0; t < NumSlots; t++) begin
+      pend_sum[t] = '0;
+      for (int s = 0; s < NumStreams; s++) begin
+        pend_sum[t] += 32'(queued_q[s][t]) + 32'(tracked_q[s][t]);
+      end
+    end
+  end
+
+  `OYX_ASSERT(ArIdKnown, arvalid_q |-> ((arid_q == ArIdHn) || (arid_q == ArIdIq)))
+  `OYX_ASSERT(ReadsOnBusMax, 32'(bus_q[StreamHn]) + 32'(bus_q[StreamIq]) <= MaxReadsOutstanding)
+  for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_sum_checks
+    `OYX_ASSERT(PendingMatchesQueues, 32'(pend_q[t]) == pend_sum[t])
+  end
+`endif
+
 endmodule

@@ -482,6 +482,7 @@ module oyx_dma_wr
 
   // Blocks of a killed job are written like any other, so pack never marks a beat killed
   `OYX_ASSERT_NEVER(KilledBeat, wr_valid_i && wr_i.killed)
+
   for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
     `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
   end
@@ -498,21 +499,25 @@ module oyx_dma_wr
 
 `ifndef SYNTHESIS
   // Blocks arrive as runs of consecutive beats of one slot
-  logic       in_block_q;
-  beat_addr_t next_addr_q;
-  slot_t      block_slot_q;
+  logic                     in_block_q;
+  beat_addr_t               next_addr_q;
+  slot_t                    block_slot_q;
+  logic       [BufLevelW:0] block_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_block_q   <= 1'b0;
-      next_addr_q  <= '0;
-      block_slot_q <= '0;
+      in_block_q    <= 1'b0;
+      next_addr_q   <= '0;
+      block_slot_q  <= '0;
+      block_beats_q <= '0;
     end else if (clear_i) begin
-      in_block_q <= 1'b0;
+      in_block_q    <= 1'b0;
+      block_beats_q <= '0;
     end else if (in_fire) begin
-      in_block_q   <= !wr_i.last;
-      next_addr_q  <= in_addr + 1'b1;
-      block_slot_q <= wr_i.slot;
+      in_block_q    <= !wr_i.last;
+      next_addr_q   <= in_addr + 1'b1;
+      block_slot_q  <= wr_i.slot;
+      block_beats_q <= wr_i.last ? '0 : block_beats_q + 1'b1;
     end
   end
 
@@ -520,6 +525,99 @@ module oyx_dma_wr
   `OYX_ASSERT(
       BlockContinues,
       (in_fire && !wr_i.first) |-> (in_block_q && (in_addr == next_addr_q) && (wr_i.slot == block_slot_q)))
+  `OYX_ASSERT(BlockFitsBuffer, (in_fire && (32'(block_beats_q) == BufBeats - 1)) |-> wr_i.last)
+  `OYX_ASSERT(BlockWithinBuffer, 32'(block_beats_q) < BufBeats)
+  `OYX_ASSERT(OpenWithinBlock, 32'(open_cnt_q) <= 32'(block_beats_q))
+  `OYX_ASSERT(OpenMatchesBlock,
+              (open_cnt_q != '0) == (in_block_q && (next_addr_q[PageBeatW-1:0] != '0)))
+
+  // Count bursts accepted on AW and not answered, bursts sent and not answered, beats of
+  // complete bursts not yet read from the buffer, and bursts per slot in the queues
+  logic [  WrOutW-1:0]            bus_q;
+  logic [  WrOutW-1:0]            sent_q;
+  logic [        31:0]            closed_beats_q;
+  logic [NumSlots-1:0][PendW-1:0] ready_q;
+  logic [NumSlots-1:0][PendW-1:0] resp_q;
+  logic [NumSlots-1:0][PendW-1:0] ready_live;
+  logic [NumSlots-1:0][PendW-1:0] resp_live;
+  logic [         1:0]            lasts_pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_q          <= '0;
+      sent_q         <= '0;
+      closed_beats_q <= '0;
+      ready_q        <= '0;
+      resp_q         <= '0;
+    end else if (clear_i) begin
+      bus_q          <= '0;
+      sent_q         <= '0;
+      closed_beats_q <= '0;
+      ready_q        <= '0;
+      resp_q         <= '0;
+    end else begin
+      bus_q <= bus_q + WrOutW'(aw_fire) - WrOutW'(b_fire);
+      sent_q <= sent_q + WrOutW'(w_pop && wlast_q) - WrOutW'(b_fire);
+      closed_beats_q <= closed_beats_q + ((in_fire && in_ends) ? 32'(closed.len) + 1 : 32'd0) -
+          32'(w_issue);
+      for (int t = 0; t < NumSlots; t++) begin
+        ready_q[t] <= ready_q[t] + PendW'(in_fire && in_ends && (closed.slot == slot_t'(t))) -
+            PendW'(aw_load && (ready_burst.slot == slot_t'(t)));
+        resp_q[t] <= resp_q[t] + PendW'(aw_load && (ready_burst.slot == slot_t'(t))) -
+            PendW'(b_fire && (resp_head.slot == slot_t'(t)));
+      end
+    end
+  end
+
+  // Count the live entries of each slot in the burst and response queues
+  always_comb begin
+    logic [$clog2(WrBurstDepth)-1:0] ready_index;
+    logic [$clog2(MaxWritesOutstanding)-1:0] resp_index;
+
+    for (int t = 0; t < NumSlots; t++) begin
+      ready_live[t] = '0;
+      resp_live[t]  = '0;
+      for (int i = 0; i < WrBurstDepth; i++) begin
+        ready_index = $bits(ready_index)'((32'(u_ready.rd_ptr_q) + 32'(i)) % WrBurstDepth);
+        if ((32'(i) < 32'(u_ready.level_q)) && (u_ready.mem_q[ready_index].slot == slot_t'(t))) begin
+          ready_live[t] += 1'b1;
+        end
+      end
+      for (int i = 0; i < MaxWritesOutstanding; i++) begin
+        resp_index = $bits(resp_index)'((32'(u_resp.rd_ptr_q) + 32'(i)) % MaxWritesOutstanding);
+        if ((32'(i) < 32'(resp_level)) && (u_resp.mem_q[resp_index].slot == slot_t'(t))) begin
+          resp_live[t] += 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lasts_pending = 2'(inflight_q && inflight_last_q) + 2'(skid_valid_q && skid_last_q) +
+      2'(wvalid_q && wlast_q);
+
+  // Bursts on the bus and W after AW
+  `OYX_ASSERT(WritesOnBusMax, 32'(bus_q) <= MaxWritesOutstanding)
+  `OYX_ASSERT(OutstandingMatchesBus, 32'(out_q) == 32'(bus_q) + 32'(awvalid_q))
+  `OYX_ASSERT(BusMatchesData, 32'(bus_q) == 32'(u_wq.level_q) + 32'(lasts_pending) + 32'(sent_q))
+  `OYX_ASSERT(WNeverLeadsAw, m_axi_wvalid_o |-> (bus_q > sent_q))
+  `OYX_ASSERT(WCountInBurst, wq_valid ? (w_cnt_q <= wq_len) : (w_cnt_q == '0))
+  `OYX_ASSERT(InflightHasBurst, (inflight_q && !inflight_last_q) |-> wq_valid)
+  `OYX_ASSERT(SkidHasBurst,
+              (skid_valid_q && !skid_last_q) |-> (wq_valid || (inflight_q && inflight_last_q)))
+  `OYX_ASSERT(
+      OutputHasBurst,
+      (wvalid_q && !wlast_q) |-> (wq_valid || (inflight_q && inflight_last_q) || (skid_valid_q && skid_last_q)))
+
+  // Buffer contents and slot counts
+  `OYX_ASSERT(BufferMatchesBursts, 32'(level_q) == 32'(open_cnt_q) + closed_beats_q)
+  `OYX_ASSERT(BufferPointers, wptr_q == BufAddrW'(32'(rptr_q) + 32'(level_q)))
+  `OYX_ASSERT(ReadyMatchesQueue, ready_q == ready_live)
+  `OYX_ASSERT(ResponsesMatchQueue, resp_q == resp_live)
+  for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_sum_checks
+    `OYX_ASSERT(PendingMatchesQueues,
+                32'(pend_q[t]) == 32'((open_cnt_q != '0) && (block_slot_q == slot_t'(t))) +
+                32'(ready_q[t]) + 32'(resp_q[t]))
+  end
 `endif
 
 endmodule

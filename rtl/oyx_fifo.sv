@@ -94,6 +94,7 @@ module oyx_fifo #(
 
   `OYX_ASSERT(LevelInRange, 32'(level_q) <= Depth)
   `OYX_ASSERT(PointerInRange, (32'(wr_ptr_q) < Depth) && (32'(rd_ptr_q) < Depth))
+  `OYX_ASSERT(PointersMatchLevel, 32'(wr_ptr_q) == (32'(rd_ptr_q) + 32'(level_q)) % Depth)
   `OYX_ASSERT(InputHeld, in_stalled |=> in_valid_i && $stable(in_data_i))
   `OYX_ASSERT(OutputHeld, out_stalled |=> out_valid_o && $stable(out_data_o))
   `OYX_ASSERT(ClearEmpties, clear_i |=> !out_valid_o)
