@@ -481,6 +481,12 @@ a burst start after its AW has been accepted and follow each other without a
 gap. Blocks of a killed job are written like any other, and the killed bit
 of a write beat must be low.
 
+The write buffer holds data only. For each burst the DMA keeps the first
+strobed byte of its first beat and the last strobed byte of its last beat,
+and rebuilds the strobes from them, so the strobes of a block must form one
+run of bytes. Every block and report of pack meets this rule, and an
+assertion checks it on every beat.
+
 .. list-table::
    :header-rows: 1
 
@@ -550,10 +556,10 @@ of the macros are in rtl/macros.
      - 128 x 256
      - 4 fakeregfile_128x64
    * - Write buffer (oyx_dma)
-     - 64 x 288
-     - 5 fakeregfile_64x64
+     - 64 x 256
+     - 4 fakeregfile_64x64
 
-make elab reports the macro count of the whole design (33 fakeregfile_64x64
+make elab reports the macro count of the whole design (32 fakeregfile_64x64
 and 4 fakeregfile_128x64).
 
 Formats

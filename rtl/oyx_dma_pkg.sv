@@ -43,12 +43,24 @@ package oyx_dma_pkg;
   // Complete write bursts waiting for AW
   localparam int unsigned WrBurstDepth = 8;
 
-  // Write burst complete in the buffer
+  // Write burst complete in the buffer, with the first byte of its first beat and the last
+  // byte of its last beat
+  typedef logic [BeatBytesW-1:0] byte_sel_t;
+
   typedef struct packed {
     slot_t              slot;
     logic [AxiLenW-1:0] len;
     beat_addr_t         addr;
+    byte_sel_t          first_byte;
+    byte_sel_t          last_byte;
   } wr_burst_t;
+
+  // Write burst waiting for its data beats
+  typedef struct packed {
+    logic [AxiLenW-1:0] len;
+    byte_sel_t          first_byte;
+    byte_sel_t          last_byte;
+  } wr_data_t;
 
   // Write burst waiting for its response
   typedef struct packed {

@@ -63,6 +63,10 @@ module oyx_dma_wr
   logic       [  AxiLenW-1:0]            open_cnt_q;
   beat_addr_t                            open_addr_d;
   beat_addr_t                            open_addr_q;
+  byte_sel_t                             in_first_byte;
+  byte_sel_t                             in_last_byte;
+  byte_sel_t                             open_first_d;
+  byte_sel_t                             open_first_q;
   wr_burst_t                             closed;
   logic                                  closed_ready;
 
@@ -72,7 +76,6 @@ module oyx_dma_wr
   logic       [BufLevelW-1:0]            level_d;
   logic       [BufLevelW-1:0]            level_q;
   beat_t                                 ram_data;
-  strb_t                                 ram_strb;
 
   // Address channel
   logic                                  ready_valid;
@@ -85,6 +88,8 @@ module oyx_dma_wr
   addr_t                                 awaddr_q;
   logic       [  AxiLenW-1:0]            awlen_d;
   logic       [  AxiLenW-1:0]            awlen_q;
+  byte_sel_t                             aw_first_byte_q;
+  byte_sel_t                             aw_last_byte_q;
   logic       [   WrOutW-1:0]            out_d;
   logic       [   WrOutW-1:0]            out_q;
   logic                                  resp_ready;
@@ -95,7 +100,7 @@ module oyx_dma_wr
   // Data channel
   logic                                  wq_ready;
   logic                                  wq_valid;
-  logic       [  AxiLenW-1:0]            wq_len;
+  wr_data_t                              wq_head;
   logic                                  w_issue;
   logic                                  w_burst_end;
   logic                                  w_pop;
@@ -103,6 +108,8 @@ module oyx_dma_wr
   logic       [  AxiLenW-1:0]            w_cnt_q;
   logic                                  inflight_q;
   logic                                  inflight_last_q;
+  strb_t                                 issue_strb;
+  strb_t                                 inflight_strb_q;
   logic                                  wvalid_d;
   logic                                  wvalid_q;
   logic                                  wlast_d;
@@ -135,13 +142,31 @@ module oyx_dma_wr
   assign in_starts = wr_i.first || (in_addr[PageBeatW-1:0] == '0);
   assign in_ends = wr_i.last || (in_addr[PageBeatW-1:0] == PageLastBeat);
 
+  // Find the byte range of the beat; strobes are contiguous within a block
+  always_comb begin
+    in_first_byte = '0;
+    in_last_byte  = '0;
+    for (int i = AxiStrbW - 1; i >= 0; i--) begin
+      if (wr_i.strb[i]) begin
+        in_first_byte = byte_sel_t'(i);
+      end
+    end
+    for (int i = 0; i < AxiStrbW; i++) begin
+      if (wr_i.strb[i]) begin
+        in_last_byte = byte_sel_t'(i);
+      end
+    end
+  end
+
   // Follow the burst being filled
   always_comb begin
-    open_addr_d = open_addr_q;
-    open_cnt_d  = open_cnt_q;
+    open_addr_d  = open_addr_q;
+    open_first_d = open_first_q;
+    open_cnt_d   = open_cnt_q;
     if (in_fire) begin
       if (in_starts) begin
-        open_addr_d = in_addr;
+        open_addr_d  = in_addr;
+        open_first_d = in_first_byte;
       end
       if (in_ends) begin
         open_cnt_d = '0;
@@ -158,18 +183,22 @@ module oyx_dma_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_addr_q <= '0;
-      open_cnt_q  <= '0;
+      open_addr_q  <= '0;
+      open_first_q <= '0;
+      open_cnt_q   <= '0;
     end else begin
-      open_addr_q <= open_addr_d;
-      open_cnt_q  <= open_cnt_d;
+      open_addr_q  <= open_addr_d;
+      open_first_q <= open_first_d;
+      open_cnt_q   <= open_cnt_d;
     end
   end
 
   assign closed = '{
           slot: wr_i.slot,
           len: in_starts ? '0 : open_cnt_q,
-          addr: in_starts ? in_addr : open_addr_q
+          addr: in_starts ? in_addr : open_addr_q,
+          first_byte: in_starts ? in_first_byte : open_first_q,
+          last_byte: in_last_byte
       };
 
   // Queue bursts whose data is complete; the level is not needed
@@ -191,18 +220,19 @@ module oyx_dma_wr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Store beats in arrival order, strobes beside the data
+  // Store beats in arrival order. The strobes are rebuilt from the byte range of the burst, which
+  // saves a fifth macro column.
   oyx_ram_1r1w #(
       .Depth(BufBeats),
-      .Width(AxiStrbW + AxiDataW)
+      .Width(AxiDataW)
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (in_fire),
       .waddr_i(wptr_q),
-      .wdata_i({wr_i.strb, wr_i.data}),
+      .wdata_i(wr_i.data),
       .re_i   (w_issue),
       .raddr_i(rptr_q),
-      .rdata_o({ram_strb, ram_data})
+      .rdata_o(ram_data)
   );
 
   always_comb begin
@@ -283,6 +313,13 @@ module oyx_dma_wr
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_first_byte_q <= ready_burst.first_byte;
+      aw_last_byte_q  <= ready_burst.last_byte;
+    end
+  end
+
   assign m_axi_awvalid_o = awvalid_q;
   assign m_axi_awid_o    = AwIdLlr;
   assign m_axi_awaddr_o  = awaddr_q;
@@ -308,7 +345,7 @@ module oyx_dma_wr
   // Release W only after its AW has been accepted; the level is not needed
   /* verilator lint_off PINCONNECTEMPTY */
   oyx_fifo #(
-      .T    (logic [AxiLenW-1:0]),
+      .T    (wr_data_t),
       .Depth(MaxWritesOutstanding)
   ) u_wq (
       .clk_i      (clk_i),
@@ -316,10 +353,10 @@ module oyx_dma_wr
       .clear_i    (clear_i),
       .in_valid_i (aw_fire),
       .in_ready_o (wq_ready),
-      .in_data_i  (awlen_q),
+      .in_data_i  ('{len: awlen_q, first_byte: aw_first_byte_q, last_byte: aw_last_byte_q}),
       .out_valid_o(wq_valid),
       .out_ready_i(w_issue && w_burst_end),
-      .out_data_o (wq_len),
+      .out_data_o (wq_head),
       .level_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -329,7 +366,18 @@ module oyx_dma_wr
   assign w_pop = wvalid_q && m_axi_wready_i;
   assign w_occ = 2'(wvalid_q) + 2'(skid_valid_q) + 2'(inflight_q);
   assign w_issue = wq_valid && ((w_occ - 2'(w_pop)) <= 2'd1) && !clear_i;
-  assign w_burst_end = (w_cnt_q == wq_len);
+  assign w_burst_end = (w_cnt_q == wq_head.len);
+
+  // Rebuild the strobes, full except in the first and last beat of the burst
+  always_comb begin
+    issue_strb = '1;
+    if (w_cnt_q == '0) begin
+      issue_strb = issue_strb & (strb_t'('1) << wq_head.first_byte);
+    end
+    if (w_burst_end) begin
+      issue_strb = issue_strb & (strb_t'('1) >> (byte_sel_t'(AxiStrbW - 1) - wq_head.last_byte));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -346,6 +394,12 @@ module oyx_dma_wr
         w_cnt_q         <= w_burst_end ? '0 : w_cnt_q + 1'b1;
         inflight_last_q <= w_burst_end;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_issue) begin
+      inflight_strb_q <= issue_strb;
     end
   end
 
@@ -368,7 +422,7 @@ module oyx_dma_wr
         wvalid_d = inflight_q;
         wlast_d  = inflight_last_q;
         wdata_d  = ram_data;
-        wstrb_d  = ram_strb;
+        wstrb_d  = inflight_strb_q;
       end
     end else if (inflight_q) begin
       skid_valid_d = 1'b1;
@@ -401,7 +455,7 @@ module oyx_dma_wr
     wstrb_q <= wstrb_d;
     if (skid_load) begin
       skid_data_q <= ram_data;
-      skid_strb_q <= ram_strb;
+      skid_strb_q <= inflight_strb_q;
     end
   end
 
@@ -521,6 +575,17 @@ module oyx_dma_wr
     end
   end
 
+  // Keep only the byte range of a burst, so the strobes of a block must be one run of bytes
+  byte_sel_t in_run_first;
+  byte_sel_t in_run_last;
+  strb_t     in_run_strb;
+
+  assign in_run_first = in_starts ? in_first_byte : '0;
+  assign in_run_last = in_ends ? in_last_byte : byte_sel_t'(AxiStrbW - 1);
+  assign in_run_strb = (strb_t'('1) << in_run_first) &
+      (strb_t'('1) >> (byte_sel_t'(AxiStrbW - 1) - in_run_last));
+
+  `OYX_ASSERT(StrobesInOneRun, in_fire |-> ((wr_i.strb != '0) && (wr_i.strb == in_run_strb)))
   `OYX_ASSERT(FirstStartsBlock, (in_fire && wr_i.first) |-> !in_block_q)
   `OYX_ASSERT(
       BlockContinues,
@@ -600,7 +665,7 @@ module oyx_dma_wr
   `OYX_ASSERT(OutstandingMatchesBus, 32'(out_q) == 32'(bus_q) + 32'(awvalid_q))
   `OYX_ASSERT(BusMatchesData, 32'(bus_q) == 32'(u_wq.level_q) + 32'(lasts_pending) + 32'(sent_q))
   `OYX_ASSERT(WNeverLeadsAw, m_axi_wvalid_o |-> (bus_q > sent_q))
-  `OYX_ASSERT(WCountInBurst, wq_valid ? (w_cnt_q <= wq_len) : (w_cnt_q == '0))
+  `OYX_ASSERT(WCountInBurst, wq_valid ? (w_cnt_q <= wq_head.len) : (w_cnt_q == '0))
   `OYX_ASSERT(InflightHasBurst, (inflight_q && !inflight_last_q) |-> wq_valid)
   `OYX_ASSERT(SkidHasBurst,
               (skid_valid_q && !skid_last_q) |-> (wq_valid || (inflight_q && inflight_last_q)))

@@ -160,7 +160,7 @@ module oyx_dma_wr_fv
   for (genvar i = 0; i < QueueDepth; i++) begin : g_copy
     assign ready_mem[i] = dut.u_ready.mem_q[i];
     assign resp_mem[i]  = dut.u_resp.mem_q[i];
-    assign data_mem[i]  = dut.u_wq.mem_q[i];
+    assign data_mem[i]  = dut.u_wq.mem_q[i].len;
     for (genvar q = 0; q < NumQueues; q++) begin : g_live
       assign live[q][i] = QueueLevelW'(PtrW'(i - 32'(rd_ptr[q]))) < level[q];
     end
@@ -290,7 +290,7 @@ module oyx_dma_wr_fv
           ((in_fire && dut.in_ends) ? SumW'(dut.closed.len) + 1'b1 : '0) -
           (dut.aw_load ? SumW'(dut.ready_burst.len) + 1'b1 : '0);
       data_beats_q <= data_beats_q + (aw_fire ? SumW'(m_axi_awlen) + 1'b1 : '0) -
-          ((dut.w_issue && dut.w_burst_end) ? SumW'(dut.wq_len) + 1'b1 : '0);
+          ((dut.w_issue && dut.w_burst_end) ? SumW'(dut.wq_head.len) + 1'b1 : '0);
     end
   end
 
