@@ -575,15 +575,16 @@ A killed job is drained: everything already in flight finishes, and the job
 completes in order with its status. Other jobs in flight are not affected by
 an AXI error of one job.
 
-A killed job can still read and write memory, but only its own items. Every
-read command it has issued is read in full. To keep the H and IQ streams of
-the job aligned, the block can also request the H and noise items of the
-PRBs whose IQ it had already requested. Every LLR block and SINR report of
-the job that has been formed is written in full, with the strobes of its own
-bytes, at its address in the job's LLR and SINR layout. This includes blocks
-whose bursts had not been issued when the job was killed, so no write of a
-killed job is dropped or cut. No read or write of a killed job reaches an
-address outside the job's own H, noise, IQ, LLR and SINR items.
+A killed job can still read and write memory, but only its own items. The
+reads already requested for the job are all made in full, and to keep the H
+and IQ streams of the job aligned, the block can also request the H and
+noise items of the PRBs whose IQ it had already requested. Every LLR block
+and SINR report of the job that has been formed is written in full, with the
+strobes of its own bytes, at its address in the job's LLR and SINR layout.
+This includes blocks whose bursts had not been issued when the job was
+killed, so no write of a killed job is dropped or cut. No read or write of a
+killed job reaches an address outside the job's own H, noise, IQ, LLR and
+SINR items.
 
 CTRL.ABORT kills every started job whose record has not been posted by the
 end of the cycle of the write, including a job that has started but has no
