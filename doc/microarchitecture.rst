@@ -550,7 +550,14 @@ of one slot from first to last. A block is written as one burst, or two when
 it crosses a 4 KB boundary, and a burst is issued only when all its beats are
 in the 64-beat write buffer, so a block must not exceed 64 beats. W beats of
 a burst start after its AW has been accepted and follow each other without a
-gap. A beat marked killed is written with zero strobes.
+gap. Blocks of a killed job are written like any other, and the killed bit
+of a write beat must be low.
+
+The write buffer holds data only. For each burst the DMA keeps the first
+strobed byte of its first beat and the last strobed byte of its last beat,
+and rebuilds the strobes from them, so the strobes of a block must form one
+run of bytes. Every block and report of pack meets this rule, and an
+assertion checks it on every beat.
 
 .. list-table::
    :header-rows: 1
@@ -568,7 +575,8 @@ gap. A beat marked killed is written with zero strobes.
      - One-cycle pulse in the cycle after a SLVERR or DECERR write response,
        with the slot and the start address of the burst
 
-kill_i is not used yet, and a killed command is read like any other.
+The DMA does not look at kills. A killed command is read like any other, and
+its beats carry the killed bit.
 
 Packing
 ~~~~~~~
@@ -620,8 +628,8 @@ of the macros are in rtl/macros.
      - 128 x 256
      - 4 fakeregfile_128x64
    * - Write buffer (oyx_dma)
-     - 64 x 288
-     - 5 fakeregfile_64x64
+     - 64 x 256
+     - 4 fakeregfile_64x64
 
 A user can ask the wrapper for fakeregfile_32x46 (parameter Shallow) when
 its array has at most 32 words. oyx_fbuf does, because its 16 words would
@@ -630,7 +638,7 @@ twelve 32 x 46 macros place 17,664 bits on 1,226 um2, against 32,768 bits
 on 1,873 um2 for eight fakeregfile_64x64 (macro outlines from the LEF
 files).
 
-make elab reports the macro count of the whole design (17 fakeregfile_64x64,
+make elab reports the macro count of the whole design (16 fakeregfile_64x64,
 12 fakeregfile_32x46 and 5 fakeregfile_128x64).
 
 Formats

@@ -5,7 +5,9 @@
 module oyx_dma_wr
   import oyx_pkg::*;
   import oyx_dma_pkg::*;
-(
+#(
+    parameter int unsigned BufBeats = WrBufBeats
+) (
     input logic clk_i,
     input logic rst_ni,
     input logic clear_i,
@@ -42,83 +44,96 @@ module oyx_dma_wr
     output logic              m_axi_bready_o
 );
 
-  localparam logic [WrBufLevelW-1:0] BufFull = WrBufLevelW'(WrBufBeats);
+  localparam int unsigned BufAddrW = $clog2(BufBeats);
+  localparam int unsigned BufLevelW = $clog2(BufBeats + 1);
+  localparam logic [BufLevelW-1:0] BufFull = BufLevelW'(BufBeats);
   localparam logic [PageBeatW-1:0] PageLastBeat = '1;
 
+  // The buffer pointers wrap by overflow
+  if (BufBeats != (1 << BufAddrW)) begin : gen_bad_depth
+    $fatal(1, "BufBeats must be a power of two");
+  end
+
   // Beat intake
-  logic                                    in_fire;
-  logic                                    in_starts;
-  logic                                    in_ends;
-  beat_addr_t                              in_addr;
-  logic       [    AxiLenW-1:0]            open_cnt_d;
-  logic       [    AxiLenW-1:0]            open_cnt_q;
-  beat_addr_t                              open_addr_d;
-  beat_addr_t                              open_addr_q;
-  wr_burst_t                               closed;
-  logic                                    closed_ready;
-  strb_t                                   in_strb;
+  logic                                  in_fire;
+  logic                                  in_starts;
+  logic                                  in_ends;
+  beat_addr_t                            in_addr;
+  logic       [  AxiLenW-1:0]            open_cnt_d;
+  logic       [  AxiLenW-1:0]            open_cnt_q;
+  beat_addr_t                            open_addr_d;
+  beat_addr_t                            open_addr_q;
+  byte_sel_t                             in_first_byte;
+  byte_sel_t                             in_last_byte;
+  byte_sel_t                             open_first_d;
+  byte_sel_t                             open_first_q;
+  wr_burst_t                             closed;
+  logic                                  closed_ready;
 
   // Write buffer
-  logic       [ WrBufAddrW-1:0]            wptr_q;
-  logic       [ WrBufAddrW-1:0]            rptr_q;
-  logic       [WrBufLevelW-1:0]            level_d;
-  logic       [WrBufLevelW-1:0]            level_q;
-  beat_t                                   ram_data;
-  strb_t                                   ram_strb;
+  logic       [ BufAddrW-1:0]            wptr_q;
+  logic       [ BufAddrW-1:0]            rptr_q;
+  logic       [BufLevelW-1:0]            level_d;
+  logic       [BufLevelW-1:0]            level_q;
+  beat_t                                 ram_data;
 
   // Address channel
-  logic                                    ready_valid;
-  wr_burst_t                               ready_burst;
-  logic                                    aw_load;
-  logic                                    aw_fire;
-  logic                                    awvalid_d;
-  logic                                    awvalid_q;
-  addr_t                                   awaddr_d;
-  addr_t                                   awaddr_q;
-  logic       [    AxiLenW-1:0]            awlen_d;
-  logic       [    AxiLenW-1:0]            awlen_q;
-  logic       [     WrOutW-1:0]            out_d;
-  logic       [     WrOutW-1:0]            out_q;
-  logic                                    resp_ready;
-  logic                                    resp_valid;
-  wr_resp_t                                resp_head;
-  logic       [     WrOutW-1:0]            resp_level;
+  logic                                  ready_valid;
+  wr_burst_t                             ready_burst;
+  logic                                  aw_load;
+  logic                                  aw_fire;
+  logic                                  awvalid_d;
+  logic                                  awvalid_q;
+  addr_t                                 awaddr_d;
+  addr_t                                 awaddr_q;
+  logic       [  AxiLenW-1:0]            awlen_d;
+  logic       [  AxiLenW-1:0]            awlen_q;
+  byte_sel_t                             aw_first_byte_q;
+  byte_sel_t                             aw_last_byte_q;
+  logic       [   WrOutW-1:0]            out_d;
+  logic       [   WrOutW-1:0]            out_q;
+  logic                                  resp_ready;
+  logic                                  resp_valid;
+  wr_resp_t                              resp_head;
+  logic       [   WrOutW-1:0]            resp_level;
 
   // Data channel
-  logic                                    wq_ready;
-  logic                                    wq_valid;
-  logic       [    AxiLenW-1:0]            wq_len;
-  logic                                    w_issue;
-  logic                                    w_burst_end;
-  logic                                    w_pop;
-  logic       [            1:0]            w_occ;
-  logic       [    AxiLenW-1:0]            w_cnt_q;
-  logic                                    inflight_q;
-  logic                                    inflight_last_q;
-  logic                                    wvalid_d;
-  logic                                    wvalid_q;
-  logic                                    wlast_d;
-  logic                                    wlast_q;
-  beat_t                                   wdata_d;
-  beat_t                                   wdata_q;
-  strb_t                                   wstrb_d;
-  strb_t                                   wstrb_q;
-  logic                                    skid_valid_d;
-  logic                                    skid_valid_q;
-  logic                                    skid_last_q;
-  beat_t                                   skid_data_q;
-  strb_t                                   skid_strb_q;
-  logic                                    skid_load;
+  logic                                  wq_ready;
+  logic                                  wq_valid;
+  wr_data_t                              wq_head;
+  logic                                  w_issue;
+  logic                                  w_burst_end;
+  logic                                  w_pop;
+  logic       [          1:0]            w_occ;
+  logic       [  AxiLenW-1:0]            w_cnt_q;
+  logic                                  inflight_q;
+  logic                                  inflight_last_q;
+  strb_t                                 issue_strb;
+  strb_t                                 inflight_strb_q;
+  logic                                  wvalid_d;
+  logic                                  wvalid_q;
+  logic                                  wlast_d;
+  logic                                  wlast_q;
+  beat_t                                 wdata_d;
+  beat_t                                 wdata_q;
+  strb_t                                 wstrb_d;
+  strb_t                                 wstrb_q;
+  logic                                  skid_valid_d;
+  logic                                  skid_valid_q;
+  logic                                  skid_last_q;
+  beat_t                                 skid_data_q;
+  strb_t                                 skid_strb_q;
+  logic                                  skid_load;
 
   // Responses and slot activity
-  logic                                    bready_q;
-  logic                                    b_fire;
-  logic                                    b_err;
-  logic                                    err_valid_q;
-  slot_t                                   err_slot_q;
-  addr_t                                   err_addr_q;
-  logic       [   NumSlots-1:0][PendW-1:0] pend_d;
-  logic       [   NumSlots-1:0][PendW-1:0] pend_q;
+  logic                                  bready_q;
+  logic                                  b_fire;
+  logic                                  b_err;
+  logic                                  err_valid_q;
+  slot_t                                 err_slot_q;
+  addr_t                                 err_addr_q;
+  logic       [ NumSlots-1:0][PendW-1:0] pend_d;
+  logic       [ NumSlots-1:0][PendW-1:0] pend_q;
 
   // Take a beat only when the buffer and the burst queue have room
   assign wr_ready_o = (level_q != BufFull) && closed_ready;
@@ -127,16 +142,31 @@ module oyx_dma_wr
   assign in_starts = wr_i.first || (in_addr[PageBeatW-1:0] == '0);
   assign in_ends = wr_i.last || (in_addr[PageBeatW-1:0] == PageLastBeat);
 
-  // Dropped data goes out with zero strobes
-  assign in_strb = wr_i.killed ? '0 : wr_i.strb;
+  // Find the byte range of the beat; strobes are contiguous within a block
+  always_comb begin
+    in_first_byte = '0;
+    in_last_byte  = '0;
+    for (int i = AxiStrbW - 1; i >= 0; i--) begin
+      if (wr_i.strb[i]) begin
+        in_first_byte = byte_sel_t'(i);
+      end
+    end
+    for (int i = 0; i < AxiStrbW; i++) begin
+      if (wr_i.strb[i]) begin
+        in_last_byte = byte_sel_t'(i);
+      end
+    end
+  end
 
   // Follow the burst being filled
   always_comb begin
-    open_addr_d = open_addr_q;
-    open_cnt_d  = open_cnt_q;
+    open_addr_d  = open_addr_q;
+    open_first_d = open_first_q;
+    open_cnt_d   = open_cnt_q;
     if (in_fire) begin
       if (in_starts) begin
-        open_addr_d = in_addr;
+        open_addr_d  = in_addr;
+        open_first_d = in_first_byte;
       end
       if (in_ends) begin
         open_cnt_d = '0;
@@ -153,18 +183,22 @@ module oyx_dma_wr
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      open_addr_q <= '0;
-      open_cnt_q  <= '0;
+      open_addr_q  <= '0;
+      open_first_q <= '0;
+      open_cnt_q   <= '0;
     end else begin
-      open_addr_q <= open_addr_d;
-      open_cnt_q  <= open_cnt_d;
+      open_addr_q  <= open_addr_d;
+      open_first_q <= open_first_d;
+      open_cnt_q   <= open_cnt_d;
     end
   end
 
   assign closed = '{
           slot: wr_i.slot,
           len: in_starts ? '0 : open_cnt_q,
-          addr: in_starts ? in_addr : open_addr_q
+          addr: in_starts ? in_addr : open_addr_q,
+          first_byte: in_starts ? in_first_byte : open_first_q,
+          last_byte: in_last_byte
       };
 
   // Queue bursts whose data is complete; the level is not needed
@@ -186,18 +220,19 @@ module oyx_dma_wr
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  // Store beats in arrival order, strobes beside the data
+  // Store beats in arrival order. The strobes are rebuilt from the byte range of the burst, which
+  // saves a fifth macro column.
   oyx_ram_1r1w #(
-      .Depth(WrBufBeats),
-      .Width(AxiStrbW + AxiDataW)
+      .Depth(BufBeats),
+      .Width(AxiDataW)
   ) u_buffer (
       .clk_i  (clk_i),
       .we_i   (in_fire),
       .waddr_i(wptr_q),
-      .wdata_i({in_strb, wr_i.data}),
+      .wdata_i(wr_i.data),
       .re_i   (w_issue),
       .raddr_i(rptr_q),
-      .rdata_o({ram_strb, ram_data})
+      .rdata_o(ram_data)
   );
 
   always_comb begin
@@ -222,8 +257,8 @@ module oyx_dma_wr
       rptr_q  <= '0;
       level_q <= '0;
     end else begin
-      wptr_q  <= wptr_q + WrBufAddrW'(in_fire);
-      rptr_q  <= rptr_q + WrBufAddrW'(w_issue);
+      wptr_q  <= wptr_q + BufAddrW'(in_fire);
+      rptr_q  <= rptr_q + BufAddrW'(w_issue);
       level_q <= level_d;
     end
   end
@@ -278,6 +313,13 @@ module oyx_dma_wr
     end
   end
 
+  always_ff @(posedge clk_i) begin
+    if (aw_load) begin
+      aw_first_byte_q <= ready_burst.first_byte;
+      aw_last_byte_q  <= ready_burst.last_byte;
+    end
+  end
+
   assign m_axi_awvalid_o = awvalid_q;
   assign m_axi_awid_o    = AwIdLlr;
   assign m_axi_awaddr_o  = awaddr_q;
@@ -303,7 +345,7 @@ module oyx_dma_wr
   // Release W only after its AW has been accepted; the level is not needed
   /* verilator lint_off PINCONNECTEMPTY */
   oyx_fifo #(
-      .T    (logic [AxiLenW-1:0]),
+      .T    (wr_data_t),
       .Depth(MaxWritesOutstanding)
   ) u_wq (
       .clk_i      (clk_i),
@@ -311,10 +353,10 @@ module oyx_dma_wr
       .clear_i    (clear_i),
       .in_valid_i (aw_fire),
       .in_ready_o (wq_ready),
-      .in_data_i  (awlen_q),
+      .in_data_i  ('{len: awlen_q, first_byte: aw_first_byte_q, last_byte: aw_last_byte_q}),
       .out_valid_o(wq_valid),
       .out_ready_i(w_issue && w_burst_end),
-      .out_data_o (wq_len),
+      .out_data_o (wq_head),
       .level_o    ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
@@ -324,7 +366,18 @@ module oyx_dma_wr
   assign w_pop = wvalid_q && m_axi_wready_i;
   assign w_occ = 2'(wvalid_q) + 2'(skid_valid_q) + 2'(inflight_q);
   assign w_issue = wq_valid && ((w_occ - 2'(w_pop)) <= 2'd1) && !clear_i;
-  assign w_burst_end = (w_cnt_q == wq_len);
+  assign w_burst_end = (w_cnt_q == wq_head.len);
+
+  // Rebuild the strobes, full except in the first and last beat of the burst
+  always_comb begin
+    issue_strb = '1;
+    if (w_cnt_q == '0) begin
+      issue_strb = issue_strb & (strb_t'('1) << wq_head.first_byte);
+    end
+    if (w_burst_end) begin
+      issue_strb = issue_strb & (strb_t'('1) >> (byte_sel_t'(AxiStrbW - 1) - wq_head.last_byte));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -341,6 +394,12 @@ module oyx_dma_wr
         w_cnt_q         <= w_burst_end ? '0 : w_cnt_q + 1'b1;
         inflight_last_q <= w_burst_end;
       end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (w_issue) begin
+      inflight_strb_q <= issue_strb;
     end
   end
 
@@ -363,7 +422,7 @@ module oyx_dma_wr
         wvalid_d = inflight_q;
         wlast_d  = inflight_last_q;
         wdata_d  = ram_data;
-        wstrb_d  = ram_strb;
+        wstrb_d  = inflight_strb_q;
       end
     end else if (inflight_q) begin
       skid_valid_d = 1'b1;
@@ -396,7 +455,7 @@ module oyx_dma_wr
     wstrb_q <= wstrb_d;
     if (skid_load) begin
       skid_data_q <= ram_data;
-      skid_strb_q <= ram_strb;
+      skid_strb_q <= inflight_strb_q;
     end
   end
 
@@ -470,10 +529,14 @@ module oyx_dma_wr
   `OYX_ASSERT_NEVER(SkidOverrun, inflight_q && skid_valid_q)
 
   // A burst must fit in the buffer, or it would never be issued
-  `OYX_ASSERT(BurstFitsBuffer, (in_fire && !in_starts) |-> (32'(open_cnt_q) < WrBufBeats))
+  `OYX_ASSERT(BurstFitsBuffer, (in_fire && !in_starts) |-> (32'(open_cnt_q) < BufBeats))
 
   // Beat intake
   `OYX_ASSERT_STABLE(BeatHeld, wr_valid_i, wr_ready_o, wr_i)
+
+  // Blocks of a killed job are written like any other, so pack never marks a beat killed
+  `OYX_ASSERT_NEVER(KilledBeat, wr_valid_i && wr_i.killed)
+
   for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
     `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
   end
@@ -490,28 +553,136 @@ module oyx_dma_wr
 
 `ifndef SYNTHESIS
   // Blocks arrive as runs of consecutive beats of one slot
-  logic       in_block_q;
-  beat_addr_t next_addr_q;
-  slot_t      block_slot_q;
+  logic                     in_block_q;
+  beat_addr_t               next_addr_q;
+  slot_t                    block_slot_q;
+  logic       [BufLevelW:0] block_beats_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      in_block_q   <= 1'b0;
-      next_addr_q  <= '0;
-      block_slot_q <= '0;
+      in_block_q    <= 1'b0;
+      next_addr_q   <= '0;
+      block_slot_q  <= '0;
+      block_beats_q <= '0;
     end else if (clear_i) begin
-      in_block_q <= 1'b0;
+      in_block_q    <= 1'b0;
+      block_beats_q <= '0;
     end else if (in_fire) begin
-      in_block_q   <= !wr_i.last;
-      next_addr_q  <= in_addr + 1'b1;
-      block_slot_q <= wr_i.slot;
+      in_block_q    <= !wr_i.last;
+      next_addr_q   <= in_addr + 1'b1;
+      block_slot_q  <= wr_i.slot;
+      block_beats_q <= wr_i.last ? '0 : block_beats_q + 1'b1;
     end
   end
 
+  // Keep only the byte range of a burst, so the strobes of a block must be one run of bytes
+  byte_sel_t in_run_first;
+  byte_sel_t in_run_last;
+  strb_t     in_run_strb;
+
+  assign in_run_first = in_starts ? in_first_byte : '0;
+  assign in_run_last = in_ends ? in_last_byte : byte_sel_t'(AxiStrbW - 1);
+  assign in_run_strb = (strb_t'('1) << in_run_first) &
+      (strb_t'('1) >> (byte_sel_t'(AxiStrbW - 1) - in_run_last));
+
+  `OYX_ASSERT(StrobesInOneRun, in_fire |-> ((wr_i.strb != '0) && (wr_i.strb == in_run_strb)))
   `OYX_ASSERT(FirstStartsBlock, (in_fire && wr_i.first) |-> !in_block_q)
   `OYX_ASSERT(
       BlockContinues,
       (in_fire && !wr_i.first) |-> (in_block_q && (in_addr == next_addr_q) && (wr_i.slot == block_slot_q)))
+  `OYX_ASSERT(BlockFitsBuffer, (in_fire && (32'(block_beats_q) == BufBeats - 1)) |-> wr_i.last)
+  `OYX_ASSERT(BlockWithinBuffer, 32'(block_beats_q) < BufBeats)
+  `OYX_ASSERT(OpenWithinBlock, 32'(open_cnt_q) <= 32'(block_beats_q))
+  `OYX_ASSERT(OpenMatchesBlock,
+              (open_cnt_q != '0) == (in_block_q && (next_addr_q[PageBeatW-1:0] != '0)))
+
+  // Count bursts accepted on AW and not answered, bursts sent and not answered, beats of
+  // complete bursts not yet read from the buffer, and bursts per slot in the queues
+  logic [  WrOutW-1:0]            bus_q;
+  logic [  WrOutW-1:0]            sent_q;
+  logic [        31:0]            closed_beats_q;
+  logic [NumSlots-1:0][PendW-1:0] ready_q;
+  logic [NumSlots-1:0][PendW-1:0] resp_q;
+  logic [NumSlots-1:0][PendW-1:0] ready_live;
+  logic [NumSlots-1:0][PendW-1:0] resp_live;
+  logic [         1:0]            lasts_pending;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bus_q          <= '0;
+      sent_q         <= '0;
+      closed_beats_q <= '0;
+      ready_q        <= '0;
+      resp_q         <= '0;
+    end else if (clear_i) begin
+      bus_q          <= '0;
+      sent_q         <= '0;
+      closed_beats_q <= '0;
+      ready_q        <= '0;
+      resp_q         <= '0;
+    end else begin
+      bus_q <= bus_q + WrOutW'(aw_fire) - WrOutW'(b_fire);
+      sent_q <= sent_q + WrOutW'(w_pop && wlast_q) - WrOutW'(b_fire);
+      closed_beats_q <= closed_beats_q + ((in_fire && in_ends) ? 32'(closed.len) + 1 : 32'd0) -
+          32'(w_issue);
+      for (int t = 0; t < NumSlots; t++) begin
+        ready_q[t] <= ready_q[t] + PendW'(in_fire && in_ends && (closed.slot == slot_t'(t))) -
+            PendW'(aw_load && (ready_burst.slot == slot_t'(t)));
+        resp_q[t] <= resp_q[t] + PendW'(aw_load && (ready_burst.slot == slot_t'(t))) -
+            PendW'(b_fire && (resp_head.slot == slot_t'(t)));
+      end
+    end
+  end
+
+  // Count the live entries of each slot in the burst and response queues
+  always_comb begin
+    logic [$clog2(WrBurstDepth)-1:0] ready_index;
+    logic [$clog2(MaxWritesOutstanding)-1:0] resp_index;
+
+    for (int t = 0; t < NumSlots; t++) begin
+      ready_live[t] = '0;
+      resp_live[t]  = '0;
+      for (int i = 0; i < WrBurstDepth; i++) begin
+        ready_index = $bits(ready_index)'((32'(u_ready.rd_ptr_q) + 32'(i)) % WrBurstDepth);
+        if ((32'(i) < 32'(u_ready.level_q)) && (u_ready.mem_q[ready_index].slot == slot_t'(t))) begin
+          ready_live[t] += 1'b1;
+        end
+      end
+      for (int i = 0; i < MaxWritesOutstanding; i++) begin
+        resp_index = $bits(resp_index)'((32'(u_resp.rd_ptr_q) + 32'(i)) % MaxWritesOutstanding);
+        if ((32'(i) < 32'(resp_level)) && (u_resp.mem_q[resp_index].slot == slot_t'(t))) begin
+          resp_live[t] += 1'b1;
+        end
+      end
+    end
+  end
+
+  assign lasts_pending = 2'(inflight_q && inflight_last_q) + 2'(skid_valid_q && skid_last_q) +
+      2'(wvalid_q && wlast_q);
+
+  // Bursts on the bus and W after AW
+  `OYX_ASSERT(WritesOnBusMax, 32'(bus_q) <= MaxWritesOutstanding)
+  `OYX_ASSERT(OutstandingMatchesBus, 32'(out_q) == 32'(bus_q) + 32'(awvalid_q))
+  `OYX_ASSERT(BusMatchesData, 32'(bus_q) == 32'(u_wq.level_q) + 32'(lasts_pending) + 32'(sent_q))
+  `OYX_ASSERT(WNeverLeadsAw, m_axi_wvalid_o |-> (bus_q > sent_q))
+  `OYX_ASSERT(WCountInBurst, wq_valid ? (w_cnt_q <= wq_head.len) : (w_cnt_q == '0))
+  `OYX_ASSERT(InflightHasBurst, (inflight_q && !inflight_last_q) |-> wq_valid)
+  `OYX_ASSERT(SkidHasBurst,
+              (skid_valid_q && !skid_last_q) |-> (wq_valid || (inflight_q && inflight_last_q)))
+  `OYX_ASSERT(
+      OutputHasBurst,
+      (wvalid_q && !wlast_q) |-> (wq_valid || (inflight_q && inflight_last_q) || (skid_valid_q && skid_last_q)))
+
+  // Buffer contents and slot counts
+  `OYX_ASSERT(BufferMatchesBursts, 32'(level_q) == 32'(open_cnt_q) + closed_beats_q)
+  `OYX_ASSERT(BufferPointers, wptr_q == BufAddrW'(32'(rptr_q) + 32'(level_q)))
+  `OYX_ASSERT(ReadyMatchesQueue, ready_q == ready_live)
+  `OYX_ASSERT(ResponsesMatchQueue, resp_q == resp_live)
+  for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_sum_checks
+    `OYX_ASSERT(PendingMatchesQueues,
+                32'(pend_q[t]) == 32'((open_cnt_q != '0) && (block_slot_q == slot_t'(t))) +
+                32'(ready_q[t]) + 32'(resp_q[t]))
+  end
 `endif
 
 endmodule
