@@ -534,9 +534,6 @@ module oyx_dma_wr
   // Beat intake
   `OYX_ASSERT_STABLE(BeatHeld, wr_valid_i, wr_ready_o, wr_i)
 
-  // Blocks of a killed job are written like any other, so pack never marks a beat killed
-  `OYX_ASSERT_NEVER(KilledBeat, wr_valid_i && wr_i.killed)
-
   for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
     `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
   end

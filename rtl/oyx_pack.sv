@@ -231,7 +231,6 @@ module oyx_pack
         addr: {start_beat, OffW'(0)},
         first: start_first,
         last: llr_i.blk_last && !spill,
-        killed: 1'b0,
         strb: lo_strb,
         data: lo_data
     };
@@ -240,7 +239,6 @@ module oyx_pack
         addr: {start_beat + 1'b1, OffW'(0)},
         first: 1'b0,
         last: 1'b1,
-        killed: 1'b0,
         strb: strb_t'(win_strb[WinBytes-1:BeatBytes]),
         data: beat_t'(win_data[WinBytes-1:BeatBytes])
     };

@@ -360,7 +360,6 @@ package oyx_pkg;
     addr_t addr;
     logic  first;
     logic  last;
-    logic  killed;
     strb_t strb;
     beat_t data;
   } wr_beat_t;

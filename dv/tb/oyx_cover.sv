@@ -155,7 +155,7 @@ module oyx_cover
         last_count_q <= desc_entry.words[2][24:16];
         last_n_q <= desc_entry.words[1][7:4];
       end
-      if (wr_take && wr.last && !wr.killed) begin
+      if (wr_take && wr.last) begin
         block_end_q <= {block_end_q[EndsKept-2:0], wr.addr[AxiAddrW-1:BeatBytesW]};
         block_end_valid_q <= {block_end_valid_q[EndsKept-2:0], 1'b1};
       end
@@ -330,7 +330,7 @@ module oyx_cover
 
   // Bus traffic
   `OYX_COVER(write_split_4k, wr_take && !wr.last && (&wr.addr[11:BeatBytesW]))
-  `OYX_COVER(blocks_share_beat, wr_take && wr.first && !wr.killed && shares_beat)
+  `OYX_COVER(blocks_share_beat, wr_take && wr.first && shares_beat)
   `OYX_COVER(reads_8_outstanding, reads_q == 4'd8)
   `OYX_COVER(writes_8_outstanding, writes_q == 4'd8)
   `OYX_COVER(read_interleave, r_take && read_open_q[!m_axi_rid_i[0]])

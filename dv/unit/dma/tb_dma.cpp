@@ -63,11 +63,10 @@ constexpr int kRdBeatLast = 257;
 constexpr int kRdBeatNoise = 258;
 constexpr int kRdBeatSlot = 259;
 constexpr int kWrStrb = 256;
-constexpr int kWrKilled = 288;
-constexpr int kWrLast = 289;
-constexpr int kWrFirst = 290;
-constexpr int kWrAddr = 291;
-constexpr int kWrSlot = 323;
+constexpr int kWrLast = 288;
+constexpr int kWrFirst = 289;
+constexpr int kWrAddr = 290;
+constexpr int kWrSlot = 322;
 
 using Beat = std::array<uint8_t, kBeatBytes>;
 
@@ -536,7 +535,6 @@ class Bench {
       const WrIn& in = wr_to_send_.front();
       put_beat(dut_->wr_i, in.data);
       put_bits(dut_->wr_i, kWrStrb, 32, in.strb);
-      put_bits(dut_->wr_i, kWrKilled, 1, 0);
       put_bits(dut_->wr_i, kWrLast, 1, in.last);
       put_bits(dut_->wr_i, kWrFirst, 1, in.first);
       put_bits(dut_->wr_i, kWrAddr, 32, in.addr);
