@@ -2,7 +2,10 @@
 
 module oyx_top
   import oyx_pkg::*;
-(
+#(
+    // Equalizer layers per cycle, 1 only for a reduced layout
+    parameter int unsigned EqLayersPerCycle = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -95,7 +98,11 @@ module oyx_top
 
   // Job contexts and kills
   job_ctx_t      [  NumSlots-1:0]                ctx;
+  // No unit reads the kills, because killed items are marked by oyx_job, but
+  // the testbench watches them
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [  NumSlots-1:0]                kill;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Stream commands
   logic                                          hn_cmd_valid;
@@ -249,7 +256,6 @@ module oyx_top
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .clear_i        (soft_clear),
-      .kill_i         (kill),
       .hn_cmd_valid_i (hn_cmd_valid),
       .hn_cmd_i       (hn_cmd),
       .hn_cmd_ready_o (hn_cmd_ready),
@@ -410,7 +416,9 @@ module oyx_top
       .floored_o   (fbuf_floored)
   );
 
-  oyx_eq u_eq (
+  oyx_eq #(
+      .LayersPerCycle(EqLayersPerCycle)
+  ) u_eq (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .clear_i        (soft_clear),
