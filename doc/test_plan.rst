@@ -334,6 +334,9 @@ then replays the run with the other request placed around that cycle.
    * - A DESC window write while the queue holds 16 descriptors
      - ``reg_window_keep``, ``reg_overflow``
      - ``meet_window_write_full``
+   * - A DESC window write or DESC_PUSH while the previous push is copied
+     - ``reg_push_back_to_back``, ``reg_partial_strobe``
+     -
    * - ABORT or SOFT_RESET in the cycle a job starts
      - ``meet_abort_start``, ``meet_soft_reset_start``
      - ``meet_abort_start``, ``meet_soft_reset_start``
@@ -358,8 +361,9 @@ Registers, queues and the bus
        DESC_PUSH, CMPL_POP and read-only registers
      - ``reg_partial_strobe``
      -
-   * - Window writes and pushes back to back with a push, wait states within
-       the bound
+   * - Window writes and pushes back to back with a push, each with exactly
+       the wait states of the copy cycle of its word, and reads and other
+       writes without wait states
      - ``reg_push_back_to_back``
      -
    * - Unmapped addresses and a pop of an empty queue
