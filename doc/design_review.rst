@@ -78,7 +78,7 @@ dv/tb/tests.txt, run by make test.
        normal block to the job's own LLR and SINR areas, so no burst is cut
        or dropped. rsqrt results carry client and slot, and a slot is reused
        only after its marker has left pack.
-     - err_read_h, err_read_noise, err_read_iq, err_write_llr, err_write_sinr, err_slot_8x8_read, err_slot_8x8_write, abort_mid_job
+     - err_read_h, err_read_noise, err_read_iq, err_write_llr, err_write_sinr, err_slot_8x8_read, err_slot_8x8_write, abort_mid_job, kill_queued_writes_abort, kill_queued_writes_read_error
    * - DR7
      - With 5 records unpopped, 4 jobs started and 12 descriptors queued,
        SOFT_RESET makes 16 records due with 11 entries free. Records are lost,
@@ -86,7 +86,9 @@ dv/tb/tests.txt, run by make test.
      - High
      - Each accepted descriptor owns a completion entry from its push. A push
        is refused with PSLVERR and a sticky overflow bit when queued, started
-       and unpopped entries together reach 16, and APB never waits.
+       and unpopped entries together reach 16. A transfer never waits for a
+       record. Only a window write or a push can wait, for the copy of the
+       previous push into the queue (at most 6 wait states).
      - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs; dv/formal/regs_queue.sby
    * - DR8
      - With two equal columns and zero or small noise, pivot 2 underflows and
