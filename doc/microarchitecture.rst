@@ -290,22 +290,43 @@ ceil(N/2) cycles, so an 8 x 8 PRB of 12 symbols takes 576 cycles of MAC work
 and 585 cycles with its report items and the gap between pairs. A killed
 pair reads no IQ and sends its items without MAC work.
 
-oyx_demap takes one item per cycle through six stages: the scaled symbol z,
-the distance term of every bit, the two partial products of wm and the term,
-their sum, the product with the level distance, and the shift by the weight
-exponent with rounding and clamp. The nearest levels of each bit are found
-by table from the bin of abs(z), because every decision threshold lies on a
-multiple of the level spacing. Because t is always a multiple of 1024, the
-datapath works on t / 1024 and shifts by 39 - we.
+oyx_demap takes one item per cycle through three stages: the scaled symbol z,
+the product wm z for each part, and the weighted term of every bit. The
+nearest levels of each bit are found by table from the bin of abs(z),
+because every decision threshold lies on a multiple of the level spacing.
+Within a bin, t / 1024 is s span (abs(z) - 256 mid), where span and mid are
+half the difference and the mean of the two nearest levels and s is the sign
+that favours bit 0. The table holds span and the offset span mid for every
+order, bit and bin. Each bit's term is then s sgn(z) span (wm z) minus
+s 256 (span mid) wm. The wide product wm z is formed once per part and
+shared by the bits of that part, and the per-bit products have small factors
+(span up to 8, span mid up to 56).
+
+The term wm t / 1024 fits in 39 bits and is shifted by 39 - we, which is at
+least 8, so the lowest 7 bits are dropped before the stage register. The
+output logic shifts out only the ten bits of the quotient that reach the LLR,
+and saturates when the bits above them are not all copies of the sign. Its
+result goes into the output buffer without a further register.
 
 The demapper pipeline never stalls, and llr_ready_i reaches only its output
 buffer. An item is taken only when the buffer has a free entry, which is
 reserved for it at once. Its pass-through fields wait in the entry while the
 stages compute its LLRs, and the LLRs with their saturation count join them
 in item order. An entry is held from the cycle after the item is taken to the
-cycle in which pack takes it, so the buffer has eight entries (the six
+cycle in which pack takes it, so the buffer has five entries (the three
 stages plus two) and the demapper keeps up with one item per cycle while
 llr_ready_i is high. item_ready_o is the not-full flag of the buffer.
+
+The Layers parameter of oyx_demap sets the number of layer datapaths, and
+its default of 2 is the product. A layout at reduced size can set it to 1.
+A two-layer symbol item then takes two cycles. In the first, layer 0 enters
+the datapath with item_ready_o low, and in the second, layer 1 enters and the
+item is taken. The buffer entry is checked in the first cycle and stays free
+for the second, because no other item can be taken in between. The LLRs of
+layer 0 wait in a register for those of layer 1. Report items and one-layer
+items still take one cycle. The demapper then keeps up with one two-layer
+item every two cycles, which is half the rate that the equalizer reaches at
+N = 8.
 
 Augmented matrix unit
 ~~~~~~~~~~~~~~~~~~~~~

@@ -4,7 +4,11 @@
 
 module oyx_demap
   import oyx_pkg::*;
-(
+#(
+    // A layout at reduced size sets 1, which takes a two-layer item over two
+    // cycles through one layer's datapath
+    parameter int unsigned Layers = 2
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  logic                     clear_i,
@@ -17,7 +21,7 @@ module oyx_demap
     input  logic                     llr_ready_i
 );
 
-  localparam int unsigned Layers = 2;
+  localparam int unsigned ItemLayers = 2;
   localparam int unsigned Dims = 2;
   localparam int unsigned DimBits = MaxQm / 2;
   localparam int unsigned Orders = 4;
@@ -28,28 +32,32 @@ module oyx_demap
   localparam int unsigned ScaleW = 16;
   localparam int unsigned ProdW = XW + ScaleW;
   localparam int unsigned ZShift = 11;
-  localparam int unsigned ZW = ProdW - ZShift + 1;
-  localparam int unsigned DiffW = 20;
+  // abs(z) stays below 2^19 and the weighted term below 2^38
+  localparam int unsigned ZW = 20;
   localparam int unsigned MantW = WeightMantW + 1;
-  localparam int unsigned WProdW = MantW + 1 + DiffW;
-  localparam int unsigned DiffLowW = DiffW / 2;
-  localparam int unsigned DiffHighW = DiffW - DiffLowW;
-  localparam int unsigned PartLowW = MantW + DiffLowW + 2;
-  localparam int unsigned PartHighW = MantW + 1 + DiffHighW;
+  localparam int unsigned WeightedW = MantW + ZW;
   localparam int unsigned SpanW = 4;
-  localparam int unsigned SumW = WProdW + SpanW;
-  localparam int unsigned ShiftW = 6;
+  localparam int unsigned OffsetW = 2 * SpanW;
+  localparam int unsigned TermW = 39;
   localparam int unsigned LlrShiftBase = 38;
+  localparam int unsigned ShiftMin = LlrShiftBase - (2 ** WeightExpW - 1);
+  localparam int unsigned KeptW = TermW - ShiftMin;
+  localparam int unsigned QuotW = LlrW + 2;
   localparam int unsigned SatCountW = 5;
+  localparam int unsigned LaneSatW = $clog2(MaxQm + 1);
   localparam int signed LlrMax = 127;
-  localparam int unsigned Stages = 6;
+  localparam logic signed [ProdW-1:0] ZRound = ProdW'(1 << (ZShift - 1));
+  localparam logic signed [QuotW-1:0] QuotMax = QuotW'(2 * LlrMax);
+  localparam logic signed [QuotW-1:0] QuotMin = QuotW'(-2 * LlrMax - 1);
+  localparam int unsigned Stages = 3;
   localparam int unsigned BufferDepth = Stages + 2;
 
   // Nearest levels of one bit for one bin of |z|, in units of 256 per bin
   typedef struct packed {
-    logic             flip;
-    logic [SpanW-1:0] span;
-    logic [SpanW-1:0] mid;
+    logic               flip;
+    logic [SpanW-1:0]   span;
+    logic [SpanW-1:0]   mid;
+    logic [OffsetW-1:0] offset;
   } rule_t;
 
   typedef rule_t [Orders-1:0][DimBits-1:0][Bins-1:0] rule_table_t;
@@ -139,6 +147,7 @@ module oyx_demap
           rules[order][i][bin].flip = (near0 < near1);
           rules[order][i][bin].span = SpanW'((near0 > near1) ? (near0 - near1) / 2 : (near1 - near0) / 2);
           rules[order][i][bin].mid = SpanW'((near0 + near1) / 2);
+          rules[order][i][bin].offset = rules[order][i][bin].span * rules[order][i][bin].mid;
         end
       end
     end
@@ -151,67 +160,55 @@ module oyx_demap
   localparam logic [Orders-1:0][ScaleW-1:0] ScaleKq = {16'd26703, 16'd13273, 16'd6476, 16'd2896};
 
   // Item fields held in the output buffer
-  logic                                    meta_ready;
-  logic                                    meta_valid;
-  meta_t                                   meta_in;
-  meta_t                                   meta_out;
+  logic                                                  meta_ready;
+  logic                                                  meta_valid;
+  meta_t                                                 meta_in;
+  meta_t                                                 meta_out;
 
   // Results in item order
-  logic                                    result_valid;
-  logic                                    result_ready;
-  result_t                                 result_in;
-  result_t                                 result_out;
-  logic                                    pop;
+  logic                                                  result_valid;
+  logic                                                  result_ready;
+  logic                                                  result_write;
+  result_t                                               result_in;
+  result_t                                               result_out;
+  logic                                                  pop;
 
-  // Pipeline valid bits
-  logic                                    take;
-  logic        [   Stages-1:0]             valid_d;
-  logic        [   Stages-1:0]             valid_q;
+  // Passes through the datapath and their valid bits
+  logic                                                  take;
+  logic                                                  pass;
+  logic                                                  pass_upper;
+  logic        [   Stages-1:0]                           valid_d;
+  logic        [   Stages-1:0]                           valid_q;
 
   // Stage 1: scaled symbol
-  logic signed [    ProdW-1:0]             prod_d       [Layers][Dims];
-  logic signed [    ProdW-1:0]             prod_q       [Layers][Dims];
-  logic        [          1:0][ MantW-1:0] mant1_d;
-  logic        [          1:0][ MantW-1:0] mant1_q;
-  logic        [          1:0][ShiftW-1:0] shift1_d;
-  logic        [          1:0][ShiftW-1:0] shift1_q;
-  logic        [   OrderW-1:0]             order_d;
-  logic        [   OrderW-1:0]             order_q;
-  logic                                    symbol_q;
-  logic                                    two_layers_q;
+  logic signed [       ZW-1:0]                           z_d            [Layers][Dims];
+  logic signed [       ZW-1:0]                           z_q            [Layers][Dims];
+  logic        [   Layers-1:0][     MantW-1:0]           mant1_d;
+  logic        [   Layers-1:0][     MantW-1:0]           mant1_q;
+  logic        [   Layers-1:0][WeightExpW-1:0]           exp1_d;
+  logic        [   Layers-1:0][WeightExpW-1:0]           exp1_q;
+  logic        [   OrderW-1:0]                           order1_d;
+  logic        [   OrderW-1:0]                           order1_q;
 
-  // Stage 2: distance terms per bit
-  logic signed [    DiffW-1:0]             diff_d       [Layers][Dims] [DimBits];
-  logic signed [    DiffW-1:0]             diff_q       [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]             span2_d      [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]             span2_q      [Layers][Dims] [DimBits];
-  logic        [          1:0][ MantW-1:0] mant2_q;
-  logic        [          1:0][ShiftW-1:0] shift2_q;
+  // Stage 2: symbol times the weight mantissa
+  logic signed [WeightedW-1:0]                           weighted_d     [Layers][Dims];
+  logic signed [WeightedW-1:0]                           weighted_q     [Layers][Dims];
+  logic        [     BinW-1:0]                           bin_d          [Layers][Dims];
+  logic        [     BinW-1:0]                           bin_q          [Layers][Dims];
+  logic                                                  neg_d          [Layers][Dims];
+  logic                                                  neg_q          [Layers][Dims];
+  logic        [   Layers-1:0][     MantW-1:0]           mant2_q;
+  logic        [   Layers-1:0][WeightExpW-1:0]           exp2_q;
+  logic        [   OrderW-1:0]                           order2_q;
 
-  // Stage 3: partial products of the weighted terms
-  logic signed [ PartLowW-1:0]             part_low_d   [Layers][Dims] [DimBits];
-  logic signed [ PartLowW-1:0]             part_low_q   [Layers][Dims] [DimBits];
-  logic signed [PartHighW-1:0]             part_high_d  [Layers][Dims] [DimBits];
-  logic signed [PartHighW-1:0]             part_high_q  [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]             span3_q      [Layers][Dims] [DimBits];
-  logic        [          1:0][ShiftW-1:0] shift3_q;
+  // Stage 3: weighted distance terms, without the bits below the least shift
+  logic signed [    KeptW-1:0]                           kept_d         [Layers][Dims] [DimBits];
+  logic signed [    KeptW-1:0]                           kept_q         [Layers][Dims] [DimBits];
+  logic        [   Layers-1:0][WeightExpW-1:0]           exp3_q;
 
-  // Stage 4: weighted terms
-  logic signed [   WProdW-1:0]             wprod_d      [Layers][Dims] [DimBits];
-  logic signed [   WProdW-1:0]             wprod_q      [Layers][Dims] [DimBits];
-  logic        [    SpanW-1:0]             span4_q      [Layers][Dims] [DimBits];
-  logic        [          1:0][ShiftW-1:0] shift4_q;
-
-  // Stage 5: weighted terms times the level distance
-  logic signed [     SumW-1:0]             scaled_d     [Layers][Dims] [DimBits];
-  logic signed [     SumW-1:0]             scaled_q     [Layers][Dims] [DimBits];
-  logic        [          1:0][ShiftW-1:0] shift5_q;
-
-  // Stage 6: clamped LLRs
-  logic        [     LlrW-1:0]             llr_d        [Layers][Dims] [DimBits];
-  logic        [     LlrW-1:0]             llr_q        [Layers][Dims] [DimBits];
-  logic                                    sat_d        [Layers][Dims] [DimBits];
-  logic                                    sat_q        [Layers][Dims] [DimBits];
+  // Rounded and clamped LLRs of each lane
+  logic        [   Layers-1:0][     MaxQm-1:0][LlrW-1:0] lane_llr;
+  logic        [   Layers-1:0][  LaneSatW-1:0]           lane_sat_count;
 
   // Reserve an output entry for every item taken, because the pipeline never
   // stalls. An entry is held for Stages + 1 cycles at full rate and the free
@@ -240,7 +237,7 @@ module oyx_demap
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (item_valid_i),
+      .in_valid_i (take),
       .in_ready_o (meta_ready),
       .in_data_i  (meta_in),
       .out_valid_o(meta_valid),
@@ -252,11 +249,11 @@ module oyx_demap
       /* verilator lint_on PINCONNECTEMPTY */
   );
 
-  assign item_ready_o = meta_ready;
-  assign take = item_valid_i && meta_ready;
+  assign take = item_valid_i && item_ready_o;
+  assign pass = item_valid_i && meta_ready;
 
   // Advance the valid bits
-  assign valid_d = clear_i ? '0 : {valid_q[Stages-2:0], take};
+  assign valid_d = clear_i ? '0 : {valid_q[Stages-2:0], pass};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -266,167 +263,245 @@ module oyx_demap
     end
   end
 
-  // Scale the symbol to units of 2^-8 A
+  // Scale the symbol to units of 2^-8 A and round
   always_comb begin
     logic [ScaleW-1:0] scale;
-    order_d = OrderW'(ctx_i[item_i.slot].qm[DimW-1:1] - 1'b1);
-    scale   = ScaleKq[order_d];
+    order1_d = OrderW'(ctx_i[item_i.slot].qm[DimW-1:1] - 1'b1);
+    scale    = ScaleKq[order1_d];
     for (int j = 0; j < Layers; j++) begin
-      prod_d[j][0] = item_i.x[j].re * $signed(scale);
-      prod_d[j][1] = item_i.x[j].im * $signed(scale);
+      logic        [      0:0] layer;
+      logic signed [ProdW-1:0] prod_re;
+      logic signed [ProdW-1:0] prod_im;
+      layer = (Layers == ItemLayers) ? 1'(j) : pass_upper;
+      prod_re = item_i.x[layer].re * $signed(scale) + ZRound;
+      prod_im = item_i.x[layer].im * $signed(scale) + ZRound;
+      z_d[j][0] = ZW'(prod_re >>> ZShift);
+      z_d[j][1] = ZW'(prod_im >>> ZShift);
     end
   end
 
-  // Restore the leading one of each weight mantissa and turn its exponent
-  // into a shift, one less than the rounding shift
+  // Restore the leading one of each weight mantissa, and zero it for a layer
+  // that is absent so that its LLRs come out zero
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
-      mant1_d[j]  = {item_i.weight[j].exp != '0, item_i.weight[j].mant};
-      shift1_d[j] = ShiftW'(LlrShiftBase) - ShiftW'(item_i.weight[j].exp);
+      logic [0:0] layer;
+      logic       enable;
+      layer = (Layers == ItemLayers) ? 1'(j) : pass_upper;
+      enable = (item_i.kind == ITEM_SYMBOL) && (layer == 1'b0 || item_i.two_layers);
+      mant1_d[j] = enable ? {item_i.weight[layer].exp != '0, item_i.weight[layer].mant} : '0;
+      exp1_d[j] = item_i.weight[layer].exp;
     end
   end
 
-  // Form each bit's distance term from the rule of its bin
+  // Weight the symbol and find the bin of |z|
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
       for (int d = 0; d < Dims; d++) begin
-        logic signed [  ZW-1:0] z;
-        logic                   neg;
-        logic        [  ZW-1:0] folded;
-        logic        [BinW-1:0] bin;
+        logic signed [ZW-1:0] z;
+        logic                 neg;
+        /* verilator lint_off UNUSEDSIGNAL */
+        // The bits below the bins are not read
+        logic        [ZW-1:0] folded;
+        /* verilator lint_on UNUSEDSIGNAL */
 
-        // Round z and fold it, one below |z| when negative
-        z = ZW'(prod_q[j][d] >>> ZShift) + ZW'(prod_q[j][d][ZShift-1]);
+        // Fold z to one below |z| when negative. A value on a bin boundary
+        // may then take the lower bin's rule, which gives the same t there.
+        z = z_q[j][d];
         neg = z[ZW-1];
         folded = neg ? ~z : z;
-        bin = (|folded[ZW-1:BinShift+BinW]) ? BinW'(Bins - 1) : folded[BinShift+:BinW];
+        bin_d[j][d] = (|folded[ZW-1:BinShift+BinW]) ? BinW'(Bins - 1) : folded[BinShift+:BinW];
+        neg_d[j][d] = neg;
 
+        weighted_d[j][d] = $signed({1'b0, mant1_q[j]}) * z;
+      end
+    end
+  end
+
+  // Form each bit's term wm t / 1024 = s (span wm |z| - 256 offset wm), with
+  // the sign of z folded into the span and s into the offset
+  always_comb begin
+    for (int j = 0; j < Layers; j++) begin
+      for (int d = 0; d < Dims; d++) begin
         for (int i = 0; i < DimBits; i++) begin
-          rule_t                   rule;
-          logic                    positive;
-          logic signed [DiffW-1:0] level;
-          logic signed [DiffW-1:0] sum;
-          logic                    enable;
+          logic                      flip;
+          logic        [  SpanW-1:0] span_level;
+          logic        [OffsetW-1:0] offset_level;
+          logic                      positive;
+          logic signed [    SpanW:0] span;
+          logic signed [  OffsetW:0] offset;
+          logic signed [  TermW-1:0] span_part;
+          logic signed [  TermW-1:0] offset_part;
+          /* verilator lint_off UNUSEDSIGNAL */
+          // The bits below the least shift only carry into the kept bits
+          logic signed [  TermW-1:0] term;
+          /* verilator lint_on UNUSEDSIGNAL */
 
-          rule = Rules[order_q][i][bin];
-          positive = (i == 0) ? !neg : !rule.flip;
+          // Look up the rule of the bin
+          flip = Rules[order2_q][i][bin_q[j][d]].flip;
+          span_level = Rules[order2_q][i][bin_q[j][d]].span;
+          offset_level = Rules[order2_q][i][bin_q[j][d]].offset;
 
-          // Add the midpoint with the sign that gives s (|z| - 256 mid), in
-          // the width of the result because |z| stays below 2^19
-          level = DiffW'({rule.mid, BinShift'(0)});
+          // Sign the span and the offset
+          positive = (i == 0) ? !neg_q[j][d] : !flip;
+          span = $signed({1'b0, span_level});
+          if (positive == neg_q[j][d]) begin
+            span = -span;
+          end
+          offset = $signed({1'b0, offset_level});
           if (positive) begin
-            sum = folded[DiffW-1:0] - level + DiffW'(neg);
-          end else begin
-            sum = ~folded[DiffW-1:0] + level + DiffW'(!neg);
+            offset = -offset;
           end
 
-          enable = symbol_q && (i <= 32'(order_q)) && (j == 0 || two_layers_q);
-          diff_d[j][d][i] = enable ? sum : '0;
-          span2_d[j][d][i] = rule.span;
+          // Sum the two products
+          span_part = span * weighted_q[j][d];
+          offset_part = offset * $signed({1'b0, mant2_q[j]});
+          term = span_part + (offset_part <<< BinShift);
+          kept_d[j][d][i] = term[TermW-1:ShiftMin];
         end
       end
     end
   end
 
-  // Weight each term over two stages, by the low and high halves of the term
+  // Shift by the weight exponent, round and clamp. Only the bits that reach
+  // the LLR are shifted, and a run of sign bits above them shows whether the
+  // quotient fits.
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
+      logic [  LaneSatW-1:0] count;
+      logic [WeightExpW-1:0] shift;
+      count = '0;
+      shift = ~exp3_q[j];
       for (int d = 0; d < Dims; d++) begin
         for (int i = 0; i < DimBits; i++) begin
-          part_low_d[j][d][i] = $signed({1'b0, mant2_q[j]}) *
-              $signed({1'b0, diff_q[j][d][i][DiffLowW-1:0]});
-          part_high_d[j][d][i] = $signed({1'b0, mant2_q[j]}) *
-              $signed(diff_q[j][d][i][DiffW-1:DiffLowW]);
-        end
-      end
-    end
-  end
+          logic signed [      KeptW-1:0] kept;
+          logic        [KeptW+QuotW-1:0] same;
+          logic signed [      QuotW-1:0] quot;
+          logic        [       LlrW-1:0] rounded;
+          logic                          fits;
+          logic                          sat;
 
-  always_comb begin
-    for (int j = 0; j < Layers; j++) begin
-      for (int d = 0; d < Dims; d++) begin
-        for (int i = 0; i < DimBits; i++) begin
-          wprod_d[j][d][i] = (WProdW'(part_high_q[j][d][i]) <<< DiffLowW) +
-              WProdW'(part_low_q[j][d][i]);
-        end
-      end
-    end
-  end
-
-  // Scale by the level distance
-  always_comb begin
-    for (int j = 0; j < Layers; j++) begin
-      for (int d = 0; d < Dims; d++) begin
-        for (int i = 0; i < DimBits; i++) begin
-          scaled_d[j][d][i] = SumW'(wprod_q[j][d][i] * $signed({1'b0, span4_q[j][d][i]}));
-        end
-      end
-    end
-  end
-
-  // Shift by the weight exponent, round and clamp
-  always_comb begin
-    for (int j = 0; j < Layers; j++) begin
-      for (int d = 0; d < Dims; d++) begin
-        for (int i = 0; i < DimBits; i++) begin
-          logic signed [SumW-1:0] shifted;
-          logic signed [SumW-1:0] pre;
-          shifted = scaled_q[j][d][i] >>> shift5_q[j];
-          pre = (shifted + SumW'(1)) >>> 1;
-          if (pre > SumW'(LlrMax)) begin
-            llr_d[j][d][i] = LlrW'(LlrMax);
-            sat_d[j][d][i] = 1'b1;
-          end else if (pre < -SumW'(LlrMax)) begin
-            llr_d[j][d][i] = LlrW'(-LlrMax);
-            sat_d[j][d][i] = 1'b1;
-          end else begin
-            llr_d[j][d][i] = pre[LlrW-1:0];
-            sat_d[j][d][i] = 1'b0;
+          // Mark every position from which the top bits are all sign
+          kept = kept_q[j][d][i];
+          same = '1;
+          for (int k = KeptW - 2; k >= 0; k--) begin
+            same[k] = same[k+1] && (kept[k] == kept[KeptW-1]);
           end
+
+          // Round the quotient and check its range
+          quot = QuotW'(kept >>> shift);
+          fits = same[32'(shift)+QuotW-1];
+          rounded = LlrW'((quot + QuotW'(1)) >>> 1);
+          sat = !fits || (quot > QuotMax) || (quot < QuotMin);
+          if (!sat) begin
+            lane_llr[j][2*i+d] = rounded;
+          end else if (kept[KeptW-1]) begin
+            lane_llr[j][2*i+d] = LlrW'(-LlrMax);
+          end else begin
+            lane_llr[j][2*i+d] = LlrW'(LlrMax);
+          end
+          count = count + LaneSatW'(sat);
         end
       end
+      lane_sat_count[j] = count;
     end
   end
 
-  // Order the LLRs as b(0), b(1), ... and count saturations
-  always_comb begin
-    logic [SatCountW-1:0] count;
-    result_in = '0;
-    count     = '0;
-    for (int j = 0; j < Layers; j++) begin
-      for (int i = 0; i < DimBits; i++) begin
-        for (int d = 0; d < Dims; d++) begin
-          result_in.llr[j][2*i+d] = llr_q[j][d][i];
-          count = count + SatCountW'(sat_q[j][d][i]);
-        end
-      end
-    end
-    result_in.sat_count = count;
-  end
-
-  // Load every stage each cycle, its valid bit tells whether it holds an item
+  // Load every stage each cycle, its valid bit tells whether it holds a pass
   always_ff @(posedge clk_i) begin
-    prod_q       <= prod_d;
-    mant1_q      <= mant1_d;
-    shift1_q     <= shift1_d;
-    order_q      <= order_d;
-    symbol_q     <= (item_i.kind == ITEM_SYMBOL);
-    two_layers_q <= item_i.two_layers;
-    diff_q       <= diff_d;
-    span2_q      <= span2_d;
-    mant2_q      <= mant1_q;
-    shift2_q     <= shift1_q;
-    part_low_q   <= part_low_d;
-    part_high_q  <= part_high_d;
-    span3_q      <= span2_q;
-    shift3_q     <= shift2_q;
-    wprod_q      <= wprod_d;
-    span4_q      <= span3_q;
-    shift4_q     <= shift3_q;
-    scaled_q     <= scaled_d;
-    shift5_q     <= shift4_q;
-    llr_q        <= llr_d;
-    sat_q        <= sat_d;
+    z_q        <= z_d;
+    mant1_q    <= mant1_d;
+    exp1_q     <= exp1_d;
+    order1_q   <= order1_d;
+    weighted_q <= weighted_d;
+    bin_q      <= bin_d;
+    neg_q      <= neg_d;
+    mant2_q    <= mant1_q;
+    exp2_q     <= exp1_q;
+    order2_q   <= order1_q;
+    kept_q     <= kept_d;
+    exp3_q     <= exp2_q;
+  end
+
+  // Join the lanes into the item result
+  if (Layers == ItemLayers) begin : gen_one_pass
+    assign item_ready_o = meta_ready;
+    assign pass_upper   = 1'b0;
+    assign result_write = valid_q[Stages-1];
+
+    always_comb begin
+      result_in.llr       = lane_llr;
+      result_in.sat_count = SatCountW'(lane_sat_count[0]) + SatCountW'(lane_sat_count[1]);
+    end
+  end else begin : gen_two_passes
+    logic                          split;
+    logic                          second_d;
+    logic                          second_q;
+    logic [  Stages-1:0]           upper_q;
+    logic [  Stages-1:0]           held_q;
+    logic [   MaxQm-1:0][LlrW-1:0] first_llr_q;
+    logic [LaneSatW-1:0]           first_sat_count_q;
+
+    // Take a two-layer symbol on its second pass. The entry reserved by the
+    // first pass stays free, because no other item is taken in between.
+    assign split        = (item_i.kind == ITEM_SYMBOL) && item_i.two_layers;
+    assign item_ready_o = meta_ready && (!split || second_q);
+    assign pass_upper   = second_q;
+
+    always_comb begin
+      second_d = second_q;
+      if (pass && split) begin
+        second_d = !second_q;
+      end
+      if (clear_i) begin
+        second_d = 1'b0;
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        second_q <= 1'b0;
+      end else begin
+        second_q <= second_d;
+      end
+    end
+
+    // Tag each pass with its layer and whether it waits for the second
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        upper_q <= '0;
+        held_q  <= '0;
+      end else begin
+        upper_q <= {upper_q[Stages-2:0], second_q};
+        held_q  <= {held_q[Stages-2:0], split && !second_q};
+      end
+    end
+
+    // Hold the first layer until the second arrives
+    always_ff @(posedge clk_i) begin
+      if (valid_q[Stages-1] && held_q[Stages-1]) begin
+        first_llr_q       <= lane_llr[0];
+        first_sat_count_q <= lane_sat_count[0];
+      end
+    end
+
+    assign result_write = valid_q[Stages-1] && !held_q[Stages-1];
+
+    always_comb begin
+      if (upper_q[Stages-1]) begin
+        result_in.llr[0]    = first_llr_q;
+        result_in.llr[1]    = lane_llr[0];
+        result_in.sat_count = SatCountW'(first_sat_count_q) + SatCountW'(lane_sat_count[0]);
+      end else begin
+        result_in.llr[0]    = lane_llr[0];
+        result_in.llr[1]    = '0;
+        result_in.sat_count = SatCountW'(lane_sat_count[0]);
+      end
+    end
+
+    `OYX_ASSERT(SecondPassHasEntry, second_q |-> meta_ready)
+    `OYX_ASSERT(SecondPassHasItem, second_q |-> clear_i || (item_valid_i && split))
+    `OYX_ASSERT(SecondAfterFirst,
+                (valid_q[Stages-1] && upper_q[Stages-1]) |-> $past(held_q[Stages-1]))
   end
 
   oyx_fifo #(
@@ -436,7 +511,7 @@ module oyx_demap
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .clear_i    (clear_i),
-      .in_valid_i (valid_q[Stages-1]),
+      .in_valid_i (result_write),
       .in_ready_o (result_ready),
       .in_data_i  (result_in),
       .out_valid_o(result_valid),
@@ -481,10 +556,11 @@ module oyx_demap
 
   `OYX_ASSERT(ItemHeld, item_stalled |=> clear_i || (item_valid_i && $stable(item_i)))
   `OYX_ASSERT(LlrHeld, llr_stalled |=> clear_i || (llr_valid_o && $stable(llr_o)))
-  `OYX_ASSERT(QmValid, take |-> (ctx_i[item_i.slot].qm inside {4'd2, 4'd4, 4'd6, 4'd8}))
+  `OYX_ASSERT(QmValid, pass |-> (ctx_i[item_i.slot].qm inside {4'd2, 4'd4, 4'd6, 4'd8}))
+  `OYX_ASSERT(LayersSupported, Layers inside {1, ItemLayers})
 
   // Buffer space checks
-  `OYX_ASSERT(ResultFifoNoOverflow, valid_q[Stages-1] |-> result_ready)
+  `OYX_ASSERT(ResultFifoNoOverflow, result_write |-> result_ready)
   `OYX_ASSERT(ResultHasItem, result_valid |-> meta_valid)
 
 endmodule
