@@ -326,7 +326,10 @@ for the second, because no other item can be taken in between. The LLRs of
 layer 0 wait in a register for those of layer 1. Report items and one-layer
 items still take one cycle. The demapper then keeps up with one two-layer
 item every two cycles, which is half the rate that the equalizer reaches at
-N = 8.
+N = 8. At the top level you set it through the DemapLayers parameter of
+oyx_top, which reaches only oyx_demap. For a layout of the unit alone, the
+flow takes it from VERILOG_TOP_PARAMS, for example
+PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
 
 Augmented matrix unit
 ~~~~~~~~~~~~~~~~~~~~~

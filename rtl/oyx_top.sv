@@ -2,7 +2,9 @@
 
 module oyx_top
   import oyx_pkg::*;
-(
+#(
+    parameter int unsigned DemapLayers = 2
+) (
     input logic clk_i,
     input logic rst_ni,
 
@@ -434,7 +436,9 @@ module oyx_top
       .busy_o         (eq_busy)
   );
 
-  oyx_demap u_demap (
+  oyx_demap #(
+      .Layers(DemapLayers)
+  ) u_demap (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .clear_i     (soft_clear),
