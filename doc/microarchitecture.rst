@@ -296,11 +296,12 @@ nearest levels of each bit are found by table from the bin of abs(z),
 because every decision threshold lies on a multiple of the level spacing.
 Within a bin, t / 1024 is s span (abs(z) - 256 mid), where span and mid are
 half the difference and the mean of the two nearest levels and s is the sign
-that favours bit 0. The table holds span and the offset span mid for every
-order, bit and bin. Each bit's term is then s sgn(z) span (wm z) minus
+that favours bit 0. Each bit's term is then s sgn(z) span (wm z) minus
 s 256 (span mid) wm. The wide product wm z is formed once per part and
-shared by the bits of that part, and the per-bit products have small factors
-(span up to 8, span mid up to 56).
+shared by the bits of that part. The table gives span as one or two shifted
+copies of wm z (7 as 8 minus 1), and the offset span mid, which is at most 56,
+for a narrow product with wm. Each bit adds the three parts in one carry-save
+sum and negates a part by inverting it and adding one.
 
 The term wm t / 1024 fits in 39 bits and is shifted by 39 - we, which is at
 least 8, so the lowest 7 bits are dropped before the stage register. The

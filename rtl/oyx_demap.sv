@@ -38,6 +38,8 @@ module oyx_demap
   localparam int unsigned WeightedW = MantW + ZW;
   localparam int unsigned SpanW = 4;
   localparam int unsigned OffsetW = 2 * SpanW;
+  localparam int unsigned HighW = 4;
+  localparam int unsigned LowW = 2;
   localparam int unsigned TermW = 39;
   localparam int unsigned LlrShiftBase = 38;
   localparam int unsigned ShiftMin = LlrShiftBase - (2 ** WeightExpW - 1);
@@ -58,6 +60,9 @@ module oyx_demap
     logic [SpanW-1:0]   span;
     logic [SpanW-1:0]   mid;
     logic [OffsetW-1:0] offset;
+    logic [HighW-1:0]   high;
+    logic [LowW-1:0]    low;
+    logic               low_negate;
   } rule_t;
 
   typedef rule_t [Orders-1:0][DimBits-1:0][Bins-1:0] rule_table_t;
@@ -148,6 +153,31 @@ module oyx_demap
           rules[order][i][bin].span = SpanW'((near0 > near1) ? (near0 - near1) / 2 : (near1 - near0) / 2);
           rules[order][i][bin].mid = SpanW'((near0 + near1) / 2);
           rules[order][i][bin].offset = rules[order][i][bin].span * rules[order][i][bin].mid;
+
+          // Write the span as one or two shifted copies, one-hot by shift
+          case (rules[order][i][bin].span)
+            4'd1:    rules[order][i][bin].high = 4'b0001;
+            4'd2:    rules[order][i][bin].high = 4'b0010;
+            4'd3: begin
+              rules[order][i][bin].high = 4'b0010;
+              rules[order][i][bin].low  = 2'b01;
+            end
+            4'd4:    rules[order][i][bin].high = 4'b0100;
+            4'd5: begin
+              rules[order][i][bin].high = 4'b0100;
+              rules[order][i][bin].low  = 2'b01;
+            end
+            4'd6: begin
+              rules[order][i][bin].high = 4'b0100;
+              rules[order][i][bin].low  = 2'b10;
+            end
+            4'd7: begin
+              rules[order][i][bin].high       = 4'b1000;
+              rules[order][i][bin].low        = 2'b01;
+              rules[order][i][bin].low_negate = 1'b1;
+            end
+            default: rules[order][i][bin].high = 4'b1000;
+          endcase
         end
       end
     end
@@ -317,45 +347,58 @@ module oyx_demap
     end
   end
 
-  // Form each bit's term wm t / 1024 = s (span wm |z| - 256 offset wm), with
-  // the sign of z folded into the span and s into the offset
+  // Form each bit's term wm t / 1024 = s (span wm |z| - 256 offset wm) as a
+  // sum of shifted copies of wm z and the product of the offset and wm
   always_comb begin
     for (int j = 0; j < Layers; j++) begin
       for (int d = 0; d < Dims; d++) begin
         for (int i = 0; i < DimBits; i++) begin
-          logic                      flip;
-          logic        [  SpanW-1:0] span_level;
-          logic        [OffsetW-1:0] offset_level;
-          logic                      positive;
-          logic signed [    SpanW:0] span;
-          logic signed [  OffsetW:0] offset;
-          logic signed [  TermW-1:0] span_part;
-          logic signed [  TermW-1:0] offset_part;
+          /* verilator lint_off UNUSEDSIGNAL */
+          // Span and mid only serve to build the other fields
+          rule_t             rule;
+          /* verilator lint_on UNUSEDSIGNAL */
+          logic              positive;
+          logic              high_negate;
+          logic              low_negate;
+          logic              offset_negate;
+          logic  [TermW-1:0] weighted;
+          logic  [TermW-1:0] high_part;
+          logic  [TermW-1:0] low_part;
+          logic  [TermW-1:0] offset_part;
           /* verilator lint_off UNUSEDSIGNAL */
           // The bits below the least shift only carry into the kept bits
-          logic signed [  TermW-1:0] term;
+          logic  [TermW-1:0] term;
           /* verilator lint_on UNUSEDSIGNAL */
 
           // Look up the rule of the bin
-          flip = Rules[order2_q][i][bin_q[j][d]].flip;
-          span_level = Rules[order2_q][i][bin_q[j][d]].span;
-          offset_level = Rules[order2_q][i][bin_q[j][d]].offset;
+          rule = Rules[order2_q][i][bin_q[j][d]];
 
-          // Sign the span and the offset
-          positive = (i == 0) ? !neg_q[j][d] : !flip;
-          span = $signed({1'b0, span_level});
-          if (positive == neg_q[j][d]) begin
-            span = -span;
-          end
-          offset = $signed({1'b0, offset_level});
-          if (positive) begin
-            offset = -offset;
-          end
+          // Sign the copies of wm z by s and the sign of z, and the offset by -s
+          positive = (i == 0) ? !neg_q[j][d] : !rule.flip;
+          high_negate = (positive == neg_q[j][d]);
+          low_negate = high_negate ^ rule.low_negate;
+          offset_negate = positive;
 
-          // Sum the two products
-          span_part = span * weighted_q[j][d];
-          offset_part = offset * $signed({1'b0, mant2_q[j]});
-          term = span_part + (offset_part <<< BinShift);
+          // Select the shifted copies
+          weighted = TermW'(weighted_q[j][d]);
+          high_part = '0;
+          low_part = '0;
+          for (int k = 0; k < HighW; k++) begin
+            if (rule.high[k]) begin
+              high_part |= weighted << k;
+            end
+          end
+          for (int k = 0; k < LowW; k++) begin
+            if (rule.low[k]) begin
+              low_part |= weighted << k;
+            end
+          end
+          offset_part = (rule.offset * mant2_q[j]) << BinShift;
+
+          // Sum the parts, negating by inversion and a carry each
+          term = (high_part ^ {TermW{high_negate}}) + (low_part ^ {TermW{low_negate}}) +
+              (offset_part ^ {TermW{offset_negate}}) + TermW'(high_negate) +
+              TermW'(low_negate) + TermW'(offset_negate);
           kept_d[j][d][i] = term[TermW-1:ShiftMin];
         end
       end
