@@ -291,7 +291,9 @@ and 585 cycles with its report items and the gap between pairs. A killed
 pair reads no IQ and sends its items without MAC work.
 
 oyx_demap takes one item per cycle through three stages: the scaled symbol z,
-the product wm z for each part, and the weighted term of every bit. The
+the product wm z for each part, and the weighted term of every bit. KQ is
+applied as a sum of at most six shifted copies of x, one for each nonzero
+digit of its canonical signed-digit form, instead of a multiplier. The
 nearest levels of each bit are found by table from the bin of abs(z),
 because every decision threshold lies on a multiple of the level spacing.
 Within a bin, t / 1024 is s span (abs(z) - 256 mid), where span and mid are
@@ -305,9 +307,10 @@ sum and negates a part by inverting it and adding one.
 
 The term wm t / 1024 fits in 39 bits and is shifted by 39 - we, which is at
 least 8, so the lowest 7 bits are dropped before the stage register. The
-output logic shifts out only the ten bits of the quotient that reach the LLR,
-and saturates when the bits above them are not all copies of the sign. Its
-result goes into the output buffer without a further register.
+output logic shifts out only the nine bits of the quotient that reach the
+LLR. It saturates when the bits above them are not all copies of the sign,
+and also when the quotient is 255 or -256, because those round beyond 127.
+Its result goes into the output buffer without a further register.
 
 The demapper pipeline never stalls, and llr_ready_i reaches only its output
 buffer. An item is taken only when the buffer has a free entry, which is
@@ -331,6 +334,27 @@ N = 8. At the top level you set it through the DemapLayers parameter of
 oyx_top, which reaches only oyx_demap. For a layout of the unit alone, the
 flow takes it from VERILOG_TOP_PARAMS, for example
 PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
+
+The table gives the demapper synthesized alone with
+SYNTH_UNIT=oyx_demap make synth, and with VERILOG_TOP_PARAMS="Layers 1" added
+for the reduced size. Slack is the worst setup slack at the slow corner
+before placement, at 2,604 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layers
+     - Standard cells
+     - Area (um2)
+     - Setup slack (ps)
+   * - 2
+     - 38,300
+     - 4,544
+     - 445
+   * - 1
+     - 22,512
+     - 2,738
+     - 525
 
 Augmented matrix unit
 ~~~~~~~~~~~~~~~~~~~~~

@@ -30,6 +30,8 @@ module oyx_demap
   localparam int unsigned BinW = 4;
   localparam int unsigned BinShift = 8;
   localparam int unsigned ScaleW = 16;
+  localparam int unsigned ScaleDigits = 6;
+  localparam int unsigned ScaleShiftW = 4;
   localparam int unsigned ProdW = XW + ScaleW;
   localparam int unsigned ZShift = 11;
   // abs(z) stays below 2^19 and the weighted term below 2^38
@@ -44,13 +46,11 @@ module oyx_demap
   localparam int unsigned LlrShiftBase = 38;
   localparam int unsigned ShiftMin = LlrShiftBase - (2 ** WeightExpW - 1);
   localparam int unsigned KeptW = TermW - ShiftMin;
-  localparam int unsigned QuotW = LlrW + 2;
+  localparam int unsigned QuotW = LlrW + 1;
   localparam int unsigned SatCountW = 5;
   localparam int unsigned LaneSatW = $clog2(MaxQm + 1);
   localparam int signed LlrMax = 127;
   localparam logic signed [ProdW-1:0] ZRound = ProdW'(1 << (ZShift - 1));
-  localparam logic signed [QuotW-1:0] QuotMax = QuotW'(2 * LlrMax);
-  localparam logic signed [QuotW-1:0] QuotMin = QuotW'(-2 * LlrMax - 1);
   localparam int unsigned Stages = 3;
   localparam int unsigned BufferDepth = Stages + 2;
 
@@ -84,6 +84,15 @@ module oyx_demap
     logic                    singular;
     logic                    floored;
   } meta_t;
+
+  // One nonzero digit of a scale in canonical signed-digit form
+  typedef struct packed {
+    logic                   used;
+    logic                   negate;
+    logic [ScaleShiftW-1:0] shift;
+  } digit_t;
+
+  typedef digit_t [Orders-1:0][ScaleDigits-1:0] digit_table_t;
 
   // Result of the datapath for one item
   typedef struct packed {
@@ -188,6 +197,34 @@ module oyx_demap
 
   // 1/A in units of 2^-11 for QPSK, 16-QAM, 64-QAM and 256-QAM
   localparam logic [Orders-1:0][ScaleW-1:0] ScaleKq = {16'd26703, 16'd13273, 16'd6476, 16'd2896};
+
+  // Recode each scale into at most six signed digits, lowest first, so that
+  // the symbol is scaled by a sum of shifted copies instead of a multiplier
+  function automatic digit_table_t build_digits();
+    digit_table_t digits;
+    digits = '0;
+    for (int order = 0; order < Orders; order++) begin
+      int value;
+      int slot;
+      value = int'(ScaleKq[order]);
+      slot  = 0;
+      for (int position = 0; value != 0; position++) begin
+        if (value % 2 != 0) begin
+          int digit;
+          digit = 2 - (value % 4);
+          digits[order][slot].used = 1'b1;
+          digits[order][slot].negate = (digit < 0);
+          digits[order][slot].shift = ScaleShiftW'(position);
+          value = value - digit;
+          slot++;
+        end
+        value = value / 2;
+      end
+    end
+    return digits;
+  endfunction
+
+  localparam digit_table_t ScaleDigitTable = build_digits();
 
   // Item fields held in the output buffer
   logic                                                  meta_ready;
@@ -295,18 +332,30 @@ module oyx_demap
 
   // Scale the symbol to units of 2^-8 A and round
   always_comb begin
-    logic [ScaleW-1:0] scale;
     order1_d = OrderW'(ctx_i[item_i.slot].qm[DimW-1:1] - 1'b1);
-    scale    = ScaleKq[order1_d];
     for (int j = 0; j < Layers; j++) begin
-      logic        [      0:0] layer;
-      logic signed [ProdW-1:0] prod_re;
-      logic signed [ProdW-1:0] prod_im;
+      logic [0:0] layer;
       layer = (Layers == ItemLayers) ? 1'(j) : pass_upper;
-      prod_re = item_i.x[layer].re * $signed(scale) + ZRound;
-      prod_im = item_i.x[layer].im * $signed(scale) + ZRound;
-      z_d[j][0] = ZW'(prod_re >>> ZShift);
-      z_d[j][1] = ZW'(prod_im >>> ZShift);
+      for (int d = 0; d < Dims; d++) begin
+        logic signed [XW-1:0] x;
+        logic [ProdW-1:0] prod;
+        logic [ProdW-1:0] carries;
+        x = (d == 0) ? item_i.x[layer].re : item_i.x[layer].im;
+
+        // Add the shifted copies, negating by inversion and a carry each
+        prod = ProdW'(ZRound);
+        carries = '0;
+        for (int k = 0; k < ScaleDigits; k++) begin
+          digit_t             digit;
+          logic   [ProdW-1:0] copy;
+          digit = ScaleDigitTable[order1_d][k];
+          copy = digit.used ? (ProdW'(x) << digit.shift) : '0;
+          prod = prod + (copy ^ {ProdW{digit.negate}});
+          carries = carries + ProdW'(digit.negate);
+        end
+        prod = prod + carries;
+        z_d[j][d] = ZW'($signed(prod) >>> ZShift);
+      end
     end
   end
 
@@ -430,11 +479,12 @@ module oyx_demap
             same[k] = same[k+1] && (kept[k] == kept[KeptW-1]);
           end
 
-          // Round the quotient and check its range
+          // Round the quotient and check its range. Both ends of the nine-bit
+          // range, 255 and -256, round beyond 127.
           quot = QuotW'(kept >>> shift);
           fits = same[32'(shift)+QuotW-1];
           rounded = LlrW'((quot + QuotW'(1)) >>> 1);
-          sat = !fits || (quot > QuotMax) || (quot < QuotMin);
+          sat = !fits || (quot[LlrW-1:0] == {LlrW{!quot[LlrW]}});
           if (!sat) begin
             lane_llr[j][2*i+d] = rounded;
           end else if (kept[KeptW-1]) begin
