@@ -331,7 +331,7 @@ layer 0 wait in a register for those of layer 1. Report items and one-layer
 items still take one cycle. The demapper then keeps up with one two-layer
 item every two cycles, which is half the rate that the equalizer reaches at
 N = 8. On a testbench built with DemapLayers = 1
-(make -C dv/tb build BUILD=build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
+(make -C dv/tb build BUILD=$PWD/build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
 the perf_slot job takes 318,089 cycles against the limit of 184,000, so the
 reduced size serves layout only. At the top level you set it through the DemapLayers parameter of
 oyx_top, which reaches only oyx_demap. For a layout of the unit alone, the
