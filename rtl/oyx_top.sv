@@ -3,8 +3,10 @@
 module oyx_top
   import oyx_pkg::*;
 #(
-    // Equalizer layers per cycle, 1 only for a reduced layout
-    parameter int unsigned EqLayersPerCycle = 2
+    // Layers per cycle of the equalizer and the demapper, 1 only for a
+    // reduced layout
+    parameter int unsigned EqLayersPerCycle = 2,
+    parameter int unsigned DemapLayers = 2
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -442,7 +444,9 @@ module oyx_top
       .busy_o         (eq_busy)
   );
 
-  oyx_demap u_demap (
+  oyx_demap #(
+      .Layers(DemapLayers)
+  ) u_demap (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
       .clear_i     (soft_clear),
