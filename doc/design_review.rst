@@ -89,7 +89,7 @@ dv/tb/tests.txt, run by make test.
        and unpopped entries together reach 16. A transfer never waits for a
        record. Only a window write or a push can wait, for the copy of the
        previous push into the queue (at most 6 wait states).
-     - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs; dv/formal/regs_queue.sby
+     - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs, reg_push_back_to_back; dv/formal/regs_queue.sby
    * - DR8
      - With two equal columns and zero or small noise, pivot 2 underflows and
        only layer 2 is zeroed. Layer 1 keeps the inverse of its column with a
@@ -144,7 +144,7 @@ dv/tb/tests.txt, run by make test.
      - High
      - A and Q words are 24 bits with 22 fraction bits, and the noise floor
        is 2^-20 of the strongest column.
-     - make accuracy; make corners still shows -9.1 dB for two equal columns at small noise, listed as a known issue
+     - make accuracy; make corners, which shows -9.1 dB for two equal columns at small noise as a bound of the format and fails above -8.6 dB
    * - R2-3
      - A descriptor pushed while a SOFT_RESET drains is accepted, then erased
        by the clear, so its record never appears.

@@ -34,8 +34,8 @@ Running the plan
      - The model self-test against a double-precision QR and MMSE
    * - ``make accuracy``, ``make corners``
      - The model against floating point on random and corner channels
-   * - ``sby -f dv/formal/<name>.sby``
-     - One proof of ``dv/formal``, run from the repository root
+   * - ``make formal``
+     - Every SymbiYosys proof and cover task of ``dv/formal``, listed below
 
 Coverage
 --------
@@ -106,7 +106,7 @@ Use cases
        and noise, bit-exact
      - ``mix_shapes``, ``mix_random_jobs``, ``b2b_2x2_then_1x1``,
        ``b2b_4x2_then_2x2``, ``job_3x3_16qam``, ``job_4x4_64qam``,
-       ``job_8x8_256qam``, the ``job_2x2_*`` tests
+       ``job_8x8_256qam``, ``shapes_all``, the ``job_2x2_*`` tests
      - ``pair_cg.shape.mM_nN`` for all 36 shapes, ``pair_cg.qm.*``,
        ``shape_change_in_flight``, ``four_jobs_active``, ``two_occasions``
    * - 4. Per-layer SINR within 0.5 dB, unbiasing gain
@@ -122,7 +122,7 @@ Use cases
        ``kill_queued_writes_read_error``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
-       ``kill_with_writes_outstanding``
+       ``abort_with_jobs``, ``kill_with_writes_outstanding``
 
 Invariants
 ----------
@@ -411,6 +411,63 @@ the QR engine checks every filter row and per-layer value against the model
 at every shape, with two-task and single-task pairs, stalls on both sides, and
 a clear or reset with pairs in flight. The coverage of the unit testbenches
 is not measured.
+
+Formal proofs
+-------------
+
+``make formal`` runs each task below with SymbiYosys in ``dv/formal`` and
+fails if a task fails or takes more than 240 seconds. Every proof task is
+unbounded, by k-induction at k = 1, and its harness states the invariants
+that the induction step needs. Every cover task is bounded and must reach
+the listed states within its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - File and task
+     - Kind
+     - What it shows
+   * - ``regs_queue.sby`` prove
+     - k-induction, k = 1
+     - Entry reservation and conservation across queued, started and
+       posted entries, push and pop decisions, and window and push wait
+       states behind the copy, at most 6 cycles
+   * - ``regs_queue.sby`` cover
+     - cover, depth 48
+     - Entries in all three places, a refused push, a completed soft reset
+       and a push that waits for the whole copy
+   * - ``job_banks.sby`` prove
+     - k-induction, k = 1
+     - Bank ownership, legal bank moves and the order of pairs handed from
+       the QR side to the equalizer, none lost or duplicated
+   * - ``job_banks.sby`` cover
+     - cover, depth 24
+     - Both banks held by the equalizer, and a handoff in the cycle a bank
+       fills
+   * - ``job_slots.sby`` prove
+     - k-induction, k = 1
+     - A slot is started only when free, its record is posted only when
+       nothing of it is left, and no command or pair names a posted slot
+   * - ``job_slots.sby`` cover
+     - cover, depth 40
+     - A slot reused after its record
+   * - ``dma_rd.sby`` outstanding, idle, credits
+     - k-induction, k = 1
+     - Outstanding read bursts agree between issue, bus and tracker (at
+       most 8), idle slots have nothing queued or in flight, and credits
+       add up to the buffer sizes (3 H and 5 IQ credits in the harness)
+   * - ``dma_rd.sby`` cover
+     - cover, depth 24
+     - Eight bursts outstanding, and both buffers filled and drained
+   * - ``dma_wr.sby`` outstanding, idle, buffer
+     - k-induction, k = 1
+     - Outstanding write bursts agree (at most 8), W never leads its AW,
+       idle slots have nothing open or in flight, and the buffer level
+       matches its bursts (4-beat buffer in the harness)
+   * - ``dma_wr.sby`` cover
+     - cover, depth 24
+     - Eight bursts outstanding, and a full buffer that drains to empty
 
 Not covered
 -----------
