@@ -131,11 +131,11 @@ The 24-bit words limit the precision of dependent columns. When a column is
 nearly a combination of the earlier ones, its residual after projection is
 only a few LSBs of the word at the floored noise, and the filter rows of the
 layers involved lose accuracy even though their MSE, SINR and gain stay
-right. Two measured cases are bounds of the format: two equal columns at
-small noise give a filter 9.1 dB from floating point on both layers, and a
-column whose norm lies below the smallest scaling shift, at zero noise, gives
--14.5 dB on its own layer. make corners prints both figures and fails if
-either gets worse by more than 0.5 dB. Such a layer has an SINR near or below
+right. Two measured cases are bounds of the format. Two equal columns at
+small noise give an equalized symbol error of -9.1 dB of the symbol energy
+on both layers, and a column whose norm lies below the smallest scaling
+shift, at zero noise, gives -14.5 dB on its own layer. make corners prints
+both figures and fails if either gets worse by more than 0.5 dB. Such a layer has an SINR near or below
 0 dB, so its LLRs are small and correctly scaled.
 
 Per-layer values and filter rows
@@ -814,7 +814,8 @@ cycle and accumulate two beats per layer. The sample select, the output FIFO
 and the item pipeline do not shrink with either setting.
 
 On the reduced harness, 38 of the 39 tests of the top, wide, corner,
-recovery and slot groups of dv/tb/tests.txt pass bit-exact.
+recovery and slot groups of dv/tb/tests.txt, other than the three sat_*
+tests, pass bit-exact. The sat_* tests have not been run at this setting.
 err_slot_8x8_last_write reaches its 250,000-cycle watchdog before the write
 error that it waits for, because the slot job takes 318,268 cycles at this
 setting (test perf_slot).
