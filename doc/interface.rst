@@ -646,6 +646,8 @@ Requests that meet
      - The bit stays set
    * - ABORT and a job posting its record
      - The job posted in that cycle keeps its status
+   * - ABORT or SOFT_RESET and the start of a queued job
+     - The job starts and is killed, with status ABORTED or SOFT_RESET
    * - ABORT and an AXI error of one job
      - The AXI error status is reported
    * - PERF_CLEAR and a counter increment
