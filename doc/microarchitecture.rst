@@ -602,8 +602,8 @@ of one slot from first to last. A block is written as one burst, or two when
 it crosses a 4 KB boundary, and a burst is issued only when all its beats are
 in the 64-beat write buffer, so a block must not exceed 64 beats. W beats of
 a burst start after its AW has been accepted and follow each other without a
-gap. Blocks of a killed job are written like any other, and the killed bit
-of a write beat must be low.
+gap. Write beats carry no killed bit, so the blocks of a killed job are
+written like any other.
 
 The write buffer holds data only. For each burst the DMA keeps the first
 strobed byte of its first beat and the last strobed byte of its last beat,
