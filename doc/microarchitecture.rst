@@ -135,8 +135,9 @@ right. Two measured cases are bounds of the format. Two equal columns at
 small noise give an equalized symbol error of -9.1 dB of the symbol energy
 on both layers, and a column whose norm lies below the smallest scaling
 shift, at zero noise, gives -14.5 dB on its own layer. make corners prints
-both figures and fails if either gets worse by more than 0.5 dB. Such a layer has an SINR near or below
-0 dB, so its LLRs are small and correctly scaled.
+both figures and fails if either gets worse by more than 0.5 dB. Such a
+layer has an SINR near or below 0 dB, so its LLRs are small and correctly
+scaled.
 
 Per-layer values and filter rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -700,8 +701,9 @@ The formats of the Arithmetic section were checked with make ranges, which
 runs the model three times on 1,440 tasks of every shape from 1 x 1 to 8 x 8:
 at SNR 0 to 30 dB and at 30 to 80 dB with a received level of 4,096 rms, and
 at 0 to 30 dB with 16 rms. Every bounded quantity stayed inside its format
-in all three runs, and make ranges fails only on the first. The figures below are from the
-run at 0 to 30 dB and 16 rms, the one that reaches the widest exponents.
+in all three runs, and make ranges fails only on the first. The figures
+below are from the run at 0 to 30 dB and 16 rms, the one that reaches the
+widest exponents.
 
 .. list-table::
    :header-rows: 1
