@@ -701,7 +701,7 @@ The formats of the Arithmetic section were checked with make ranges, which
 runs the model three times on 1,440 tasks of every shape from 1 x 1 to 8 x 8:
 at SNR 0 to 30 dB and at 30 to 80 dB with a received level of 4,096 rms, and
 at 0 to 30 dB with 16 rms. Every bounded quantity stayed inside its format
-in all three runs, and make ranges fails only on the first. The figures
+in all three runs. make ranges fails on the two runs at 0 to 30 dB. The figures
 below are from the run at 0 to 30 dB and 16 rms, the one that reaches the
 widest exponents.
 

@@ -106,7 +106,8 @@ def main():
     print("sbits is the signed width that holds min to max, limit the signed width of the format")
     outside = study("SNR 0 to 30 dB, received rms 4096", task_set(args.seed, (0, 30), 1.0, args.per_shape))
     study("SNR 30 to 80 dB, received rms 4096", task_set(args.seed + 1, (30, 80), 1.0, args.per_shape))
-    study("SNR 0 to 30 dB, received rms 16", task_set(args.seed + 2, (0, 30), 1 / 256, args.per_shape))
+    outside += study("SNR 0 to 30 dB, received rms 16",
+                     task_set(args.seed + 2, (0, 30), 1 / 256, args.per_shape))
     if outside:
         print("ranges: quantities outside their format at SNR 0 to 30 dB: " + ", ".join(outside))
         return 1
