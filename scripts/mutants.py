@@ -65,7 +65,7 @@ DEFAULT_TESTS = [
 ]
 
 # Object folder of each kind of test, relative to the repository
-OBJECTS = {"tb": "build/tb/rtl", "dma": "build/unit/dma/obj", "qrd": "build/unit/qrd/obj"}
+OBJECTS = {"tb": "build/tb/rtl", "dma": "build/unit/dma/obj", "qrd": "build/unit/qrd_lanes8/obj"}
 
 HEADER = """\
 # Mutants
