@@ -40,4 +40,5 @@ module equal to the original on every run instead.
 | 27 | rtl/oyx_demap.sv | 128 | data | `rules[order][i][bin].mid = SpanW'((near0 + near1) / 2);` | `rules[order][i][bin].mid = SpanW'((near0 - near1) / 2);` | tb/mix_shapes | |
 | 28 | rtl/oyx_qrd_seq.sv | 256 | data | `row_addr = (row_index == '0) ? dim_sum(m_q[row_ctx], layer_q[row_ctx]) : row_index - 1'b1;` | `row_addr = (row_index != '0) ? dim_sum(m_q[row_ctx], layer_q[row_ctx]) : row_index - 1'b1;` | unit/qrd | |
 | 29 | rtl/oyx_regs.sv | 292 | data | `push_index_q <= push_index_q + 1'b1;` | `push_index_q <= push_index_q + 1'b0;` | tb/reg_irq_each_entry | |
-| 30 | rtl/oyx_filt_tree.sv | 44 | data | `assign sum_d.im = SumW'($signed(half_im_q[0])) + SumW'($signed(half_im_q[1]));` | `assign sum_d.im = SumW'($signed(half_im_q[0])) - SumW'($signed(half_im_q[1]));` | unit/qrd | |
+| 30 | rtl/oyx_aug.sv | 212 | control | `assign norm_fetch_valid = (norm_fetch_ptr_q != alloc_ptr_q);` | `assign norm_fetch_valid = (norm_fetch_ptr_q == alloc_ptr_q);` | tb/mix_shapes | |
+| 31 | rtl/oyx_qrd_chain.sv | 252 | data | `.a_i  ($signed({1'b0, rsp_y_q})),` | `.a_i  ($signed({1'b1, rsp_y_q})),` | unit/qrd | |
