@@ -71,11 +71,14 @@ dv/tb/tests.txt, run by make test.
        never sends WLAST and hangs the bus.
      - High
      - A killed job is drained and never cut. Items in flight finish marked
-       killed, and the DMA supplies items without data for requests it no
-       longer issues. A burst whose AW has been issued sends all its W beats,
-       with zero strobes if the data was dropped. rsqrt results carry client
-       and slot, and a slot is reused only after its marker has left pack.
-     - err_read_h, err_read_noise, err_read_iq, err_write_llr, err_write_sinr, err_slot_8x8_read, err_slot_8x8_write, abort_mid_job
+       killed. The DMA makes every read of each command it has accepted, all
+       of them reads of the job's own H, noise and IQ items, and passes on
+       the data of a command marked killed with the killed bit set. Every
+       LLR block and SINR report of the job that reaches pack is written as a
+       normal block to the job's own LLR and SINR areas, so no burst is cut
+       or dropped. rsqrt results carry client and slot, and a slot is reused
+       only after its marker has left pack.
+     - err_read_h, err_read_noise, err_read_iq, err_write_llr, err_write_sinr, err_slot_8x8_read, err_slot_8x8_write, abort_mid_job, kill_queued_writes_abort, kill_queued_writes_read_error
    * - DR7
      - With 5 records unpopped, 4 jobs started and 12 descriptors queued,
        SOFT_RESET makes 16 records due with 11 entries free. Records are lost,
@@ -83,8 +86,10 @@ dv/tb/tests.txt, run by make test.
      - High
      - Each accepted descriptor owns a completion entry from its push. A push
        is refused with PSLVERR and a sticky overflow bit when queued, started
-       and unpopped entries together reach 16, and APB never waits.
-     - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs; dv/formal/regs_queue.sby
+       and unpopped entries together reach 16. A transfer never waits for a
+       record. Only a window write or a push can wait, for the copy of the
+       previous push into the queue (at most 6 wait states).
+     - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs, reg_push_back_to_back; dv/formal/regs_queue.sby
    * - DR8
      - With two equal columns and zero or small noise, pivot 2 underflows and
        only layer 2 is zeroed. Layer 1 keeps the inverse of its column with a
@@ -112,7 +117,7 @@ dv/tb/tests.txt, run by make test.
        8 cycles per RE.
      - Medium
      - Both banks are placed in one 16 x 512 array with one read and one
-       write port, built from eight fakeregfile_64x64. Row exponents and
+       write port, built from twelve fakeregfile_32x46. Row exponents and
        per-layer values are kept in flops.
      - make elab (macro count); perf_slot (4 cycles per RE at 8 x 8)
    * - DR11
@@ -139,7 +144,7 @@ dv/tb/tests.txt, run by make test.
      - High
      - A and Q words are 24 bits with 22 fraction bits, and the noise floor
        is 2^-20 of the strongest column.
-     - make accuracy; make corners still shows -9.1 dB for two equal columns at small noise, listed as a known issue
+     - make accuracy; make corners, which shows -9.1 dB for two equal columns at small noise as a bound of the format and fails above -8.6 dB
    * - R2-3
      - A descriptor pushed while a SOFT_RESET drains is accepted, then erased
        by the clear, so its record never appears.

@@ -44,7 +44,7 @@ One clock runs the whole block, including both bus ports.
    * - apb_pstrb_i
      - in
      - 4
-     - Ignored, every write is a full word
+     - Write strobes, all four must be set on a write, ignored on a read
    * - apb_pprot_i
      - in
      - 3
@@ -92,16 +92,33 @@ reset. It does not touch the registers or the completion queue.
 APB protocol
 ~~~~~~~~~~~~
 
-Every APB transfer completes without wait states: apb_pready_o is high in
-every access phase once the block is out of reset. A read, a push and a pop
-act on the state at the start of the access phase, so a record posted in the
-setup cycle of a pop can be popped by it. A write takes effect at the end of
-its access phase, and that cycle is the cycle of the write in the rules
-below. apb_pslverr_o is high in
-the access phase of a refused push, a pop from an empty completion queue and
-an access to an address outside the register map. A transfer with PSLVERR
-changes no state other than the sticky overflow bit. Reads of write-only
-locations return zero.
+Once the block is out of reset, apb_pready_o is high in every access phase
+except while a descriptor window write or a push waits for the copy of the
+previous push, as described under Descriptors. Reads, pops and writes to
+other registers never get wait states.
+
+apb_prdata_o is a register that is loaded at the clock edge ending the setup
+cycle, from the address decoded in that cycle. A read therefore returns every
+field as it stood in its setup cycle. This holds for every register, status
+bit, counter and level, and for the record words CMPL0 to CMPL7. For example,
+a counter cleared by a write whose access phase is the cycle before the
+read's setup cycle already reads zero, while a count in the setup cycle
+itself is not seen by the read.
+
+A push and a pop act on the state at the start of the access phase, so a
+record posted in the setup cycle of a pop can be popped by it. A write takes
+effect at the end of its access phase, and that cycle is the cycle of the
+write in the rules below.
+
+apb_pslverr_o is high in the access phase of a refused push, a pop from an
+empty completion queue, a write whose apb_pstrb_i is not 4'b1111 and an
+access to an address outside the register map. A write with partial strobes
+is refused at every address, including the descriptor window, CTRL,
+DESC_PUSH, CMPL_POP, IRQ_STATUS and the read-only registers, and it does not
+set IRQ_STATUS.OVERFLOW. A transfer with PSLVERR changes no state other than
+the overflow bit of a refused push. A write with all four strobes to a
+read-only register is ignored and completes without PSLVERR. Reads of
+write-only locations return zero.
 
 AXI protocol
 ~~~~~~~~~~~~
@@ -266,9 +283,11 @@ STATUS
 ENTRIES holds, in bits 4:0, the number of descriptors pushed whose record has
 not been popped. It is the sum of DESC_LEVEL, JOBS_ACTIVE and CMPL_LEVEL
 apart from the cycles in which a descriptor passes from the queue to the job
-side. An invalid or flushed descriptor stays in the queue, and counts in
-DESC_LEVEL, until every earlier record has been posted, so descriptors behind
-it start only after that.
+side. A descriptor counts in JOBS_ACTIVE, or in DESC_LEVEL if it never
+started, up to and including the cycle in which its record is posted, and
+in CMPL_LEVEL from the next cycle. An invalid or flushed descriptor stays in
+the queue, and counts in DESC_LEVEL, until every earlier record has been
+posted, so descriptors behind it start only after that.
 
 IRQ_STATUS and IRQ_ENABLE
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -315,6 +334,17 @@ A descriptor is 16 words. You write it into DESC0 to DESC15 in any order and
 then write any value to DESC_PUSH, which copies the whole window into the
 queue. The window keeps its contents after a push, so for a descriptor that
 differs from the previous one in a few words you only write those words.
+
+The copy takes the 8 cycles that follow the access phase of the push and
+takes two words per cycle, DESC0 and DESC1 in the first cycle and DESC14 and
+DESC15 in the eighth. A write to DESCn completes no earlier than the cycle
+that copies DESCn, and the next push completes no earlier than the eighth
+cycle. Until then apb_pready_o is held low in the access phase of that
+transfer. A write that completes in the cycle that copies its word does not
+change the descriptor being pushed. A push issued right after the previous one gets 6 wait states,
+which is the most that any transfer gets. If you write DESC0 to DESC15 in
+order after a push, no write waits. A transfer refused with PSLVERR and a
+window write ignored because the queue is full never wait.
 
 .. list-table::
    :header-rows: 1
@@ -571,14 +601,20 @@ cycle report the read and its address.
 Errors, abort and soft reset
 ----------------------------
 
-A killed job is drained: everything already in flight finishes without
-effect, and the job completes in order with its status. To keep the H and IQ
-streams of the job aligned, the block can still read the H and noise items of
-the PRBs whose IQ it had already requested, and it never reads outside the
-job's own items. Other
-jobs in flight are not affected by an AXI error of one job. A burst whose
-address has been issued always sends all its data beats, with zero strobes
-if the data was dropped.
+A killed job is drained: everything already in flight finishes, and the job
+completes in order with its status. Other jobs in flight are not affected by
+an AXI error of one job.
+
+A killed job can still read and write memory, but only its own items. The
+reads already requested for the job are all made in full, and to keep the H
+and IQ streams of the job aligned, the block can also request the H and
+noise items of the PRBs whose IQ it had already requested. Every LLR block
+and SINR report of the job that has been formed is written in full, with the
+strobes of its own bytes, at its address in the job's LLR and SINR layout.
+This includes blocks whose bursts had not been issued when the job was
+killed, so no write of a killed job is dropped or cut. No read or write of a
+killed job reaches an address outside the job's own H, noise, IQ, LLR and
+SINR items.
 
 CTRL.ABORT kills every started job whose record has not been posted by the
 end of the cycle of the write, including a job that has started but has no
@@ -610,6 +646,8 @@ Requests that meet
      - The bit stays set
    * - ABORT and a job posting its record
      - The job posted in that cycle keeps its status
+   * - ABORT or SOFT_RESET and the start of a queued job
+     - The job starts and is killed, with status ABORTED or SOFT_RESET
    * - ABORT and an AXI error of one job
      - The AXI error status is reported
    * - PERF_CLEAR and a counter increment
@@ -618,3 +656,6 @@ Requests that meet
      - Written by separate bursts with disjoint strobes; the order is free
    * - DESC window write while the queue holds 16 descriptors
      - The write is ignored and the following push is refused
+   * - DESC window write or DESC_PUSH while the previous push is copied
+     - The transfer waits until the copy has taken the word it writes, or
+       the whole window for a push

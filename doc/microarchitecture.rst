@@ -127,6 +127,18 @@ Q1 is rows 0 to M-1 and Q2 is rows M to M+N-1, which is upper triangular.
 The diagonal of R is sqrt(nrm) 2^(-22) for each pivot, so it is real and
 positive for a task that is not singular.
 
+The 24-bit words limit the precision of dependent columns. When a column is
+nearly a combination of the earlier ones, its residual after projection is
+only a few LSBs of the word at the floored noise, and the filter rows of the
+layers involved lose accuracy even though their MSE, SINR and gain stay
+right. Two measured cases are bounds of the format. Two equal columns at
+small noise give an equalized symbol error of -9.1 dB of the symbol energy
+on both layers, and a column whose norm lies below the smallest scaling
+shift, at zero noise, gives -14.5 dB on its own layer. make corners prints
+both figures and fails if either gets worse by more than 0.5 dB. Such a
+layer has an SINR near or below 0 dB, so its LLRs are small and correctly
+scaled.
+
 Per-layer values and filter rows
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -139,13 +151,25 @@ For each layer k from 0 to N-1:
    sends its two reciprocal requests, with the dummy input 2^23.
 3. t1 is the integer for which max(mse, 1) 2^t1 lies in [2^23, 2^24), and
    Y1 = RECIP(max(mse, 1) 2^t1). sinr8 = min(max(rnd(Y1, 14 - t1) - 256, 0), 2^24 - 1)
-   is the SINR 1/mse - 1 in units of 2^-8.
+   is the SINR 1/mse - 1 in units of 2^-8. U = 2 Y1 - 2^(23 - t1) is the same
+   SINR in units of 2^(t1 - 23), before any rounding. U is never negative,
+   because Y1 is at least 2^22.
 4. t2 is the integer for which (2^24 - mse) 2^t2 lies in [2^23, 2^24), and
    Y2 = RECIP((2^24 - mse) 2^t2). The unbiasing gain is g = Y2 2^(t2-22).
 5. report = min(rnd(sinr8, 4), 65535), the SINR in units of 1/16.
-6. weight = min(rnd(sinr8 CQ, 16), 2^18 - 1), with CQ = 131072, 26214, 6242
-   and 1542 for QM = 2, 4, 6 and 8. This is 4 SINR A^2 in units of 2^-8,
-   where A^2 is 1/2, 1/10, 1/42 and 1/170.
+6. Pw = U CQ, with CQ = 8388608, 1677722, 399458 and 98690 for QM = 2, 4, 6
+   and 8, that is 4 A^2 in units of 2^-22, where A^2 is 1/2, 1/10, 1/42 and
+   1/170. The weight is a mantissa wm and an exponent we, and wm 2^(we - 33)
+   approximates 4 SINR A^2. With Lw = bitlen(Pw) and we0 = Lw + t1 - 28:
+
+   - if Pw = 0 or we0 < 1, then wm = 0 and we = 0,
+   - if we0 > 31, then wm = 2^16 - 1 and we = 31,
+   - otherwise wm = floor(Pw 2^(16 - Lw)), which lies in [2^15, 2^16), and
+     we = we0.
+
+   A weight below 2^-17 gives a zero LLR for every t that the demapper can
+   see, and a weight of 2^13 or more saturates every LLR with t not 0, so the
+   two limits of we change no LLR.
 7. Pg = Y2 ys, Lg = bitlen(Pg), gm = floor(Pg 2^(24-Lg)).
 8. S[m] = sum over n of Q[M+k][n] conj(Q[m][n]) for m from 0 to M-1.
 9. mx = max over m of the larger of abs(Re S[m]) and abs(Im S[m]). If mx = 0 the
@@ -186,7 +210,7 @@ b(1), b(3), b(5), b(7), as c0 to c3 in this order, with the level of TS
    for QM = 2, 4, 6 and 8 (1/A in units of 2^-11). z is in units of 2^-8 A.
 2. For each bit, d0 and d1 are the minimum of (z - 256 l)^2 over the levels
    l whose bit is 0 and 1, and t = d1 - d0.
-3. The LLR is sat(rnd(weight t, 24)) clamped to -127 to 127. It is counted as
+3. The LLR is rnd(wm t, 49 - we), clamped to -127 to 127. It is counted as
    saturated when the value before the clamp lies outside that range.
 
 A positive LLR favours bit 0. One LLR unit is 1/4 of the natural-log
@@ -231,13 +255,19 @@ Unit pipelines
 Registers and job control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-oyx_regs answers every APB access in its access phase from flops. The
-descriptor window is 512 flops, and a push copies it in one cycle into a
-16 x 512 register file that holds the descriptor queue, so the window keeps
-its contents. The head descriptor is read into a staging register and
-offered to oyx_job. Completion records are kept in a 16-entry queue of
-flops. One counter of entries in use, incremented by an accepted push and
-decremented by a pop, decides whether a push is accepted.
+oyx_regs answers every APB access in its access phase from flops, and
+decodes reads in the setup cycle. The descriptor window is 512 flops. The
+queue is one fakeregfile_128x64 that holds each of the 16 entries as eight
+64-bit rows, and a push copies the window into it one row per cycle over the
+next eight cycles, so the window keeps its contents. A window write or a push
+that would overtake the copy is held with apb_pready_o low, and the decision
+is registered one cycle ahead from the row the copy has reached. The head
+descriptor is read row by row into a 512-flop staging register, at least one
+row behind a copy in progress, and is offered to oyx_job once all rows are
+in. A descriptor pushed into an empty queue is offered in the eleventh cycle
+after the access phase of its push. Completion records are kept in a
+16-entry queue of flops. One counter of entries in use, incremented by an
+accepted push and decremented by a pop, decides whether a push is accepted.
 
 oyx_job checks the offered descriptor in one cycle and takes it into the
 lowest free of four job slots. The decoded context of each slot is held in
@@ -260,28 +290,113 @@ in push order.
 Filter store, equalizer and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-oyx_fbuf holds both banks in one 16 x 512 register file of eight
-fakeregfile_64x64. Word bank 8 + task 4 + layer / 2 holds two filter rows,
-the even layer in bits 255:0 and the odd layer in bits 511:256, so a row
-write touches four of the eight macros. Row exponents, weights, reports and
-the task flags are kept in flops.
+oyx_fbuf holds both banks in one 16 x 512 register file of twelve
+fakeregfile_32x46. Word bank 8 + task 4 + layer / 2 holds two filter rows,
+the even layer in bits 255:0 and the odd layer in bits 511:256. A row write
+enables every macro and masks the bits of the other row, because the row
+boundary falls inside the sixth macro. Row exponents, weights, reports and
+the task flags are kept in flops. A weight is kept in 20 bits, with we in bits
+19:15 and wm without its leading one in bits 14:0, so a zero weight is
+stored as 0.
 
 oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
 block's credits after its last read. For each pair it first sends the
 report items of both tasks, then one item per RE and layer pair. An issue
-stage reads two filter rows and one RE of samples, and five stages follow:
-the 16 complex products, two stages of adder tree, the row exponent shift
-with rounding and saturation, and the output register. One RE takes
-ceil(N/2) cycles, so an 8 x 8 PRB of 12 symbols takes 576 cycles of MAC work
-and 585 cycles with its report items and the gap between pairs. A killed
-pair reads no IQ and sends its items without MAC work.
+stage reads two filter rows and one RE of samples, and a read stage and six
+MAC stages follow: the registered RAM outputs, the selected samples with the
+operand sums, the products, two stages of adder tree and the row exponent
+shift. Rounding and saturation complete the item as it is written into a
+9-entry output FIFO. One RE takes ceil(N/2) cycles, so an 8 x 8 PRB of 12
+symbols takes 576 cycles of MAC work and 585 cycles with its report items
+and the gap between pairs. A killed pair reads no IQ and sends its items
+without MAC work.
 
-oyx_demap takes one item per cycle through five stages: the scaled symbol
-z, the distance term of every bit, the weighted terms as two partial
-products and then their sum, and the rounded and clamped LLRs in NR bit
-order with their saturation count. The nearest levels of each bit are found
-by table from the bin of abs(z), because every decision threshold lies on a
-multiple of the level spacing.
+A complex product of a sample a + jb and a filter entry c + jd takes three
+real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
+part is k1 - k3 and the imaginary part k1 + k2. The 17-bit sums are formed in
+the stage before the products, a + b once per antenna for both layers and
+d - c and c + d once per coefficient, so the 16 complex products take 48
+multipliers of 16 x 17 bits. Every step is exact, and the result is the same
+integer as with four multipliers. With four multipliers per product, make
+synth with SYNTH_UNIT=oyx_eq gave 135,790 standard cells and 17,047 um2, so
+the three-multiplier form saves 16% of the cells and 13% of the cell area.
+
+No stage behind the issue stage can stall, so no RAM read is ever
+repeated. An item is issued only while fewer than 9 items are counted between
+the issue stage and the FIFO output, so the FIFO can never overflow and
+item_ready_i reaches the FIFO alone. The nine entries cover the eight
+cycles from issue to the FIFO output and the cycle in which a popped entry
+returns its credit, so the equalizer keeps one item per cycle as long as
+demap takes one per cycle.
+
+oyx_demap takes one item per cycle through three stages: the scaled symbol z,
+the product wm z for each part, and the weighted term of every bit. KQ is
+applied as a sum of at most six shifted copies of x, one for each nonzero
+digit of its canonical signed-digit form, instead of a multiplier. The
+nearest levels of each bit are found by table from the bin of abs(z),
+because every decision threshold lies on a multiple of the level spacing.
+Within a bin, t / 1024 is s span (abs(z) - 256 mid), where span and mid are
+half the difference and the mean of the two nearest levels and s is the sign
+that favours bit 0. Each bit's term is then s sgn(z) span (wm z) minus
+s 256 (span mid) wm. The wide product wm z is formed once per part and
+shared by the bits of that part. The table gives span as one or two shifted
+copies of wm z (7 as 8 minus 1), and the offset span mid, which is at most 56,
+for a narrow product with wm. Each bit adds the three parts in one carry-save
+sum and negates a part by inverting it and adding one.
+
+The term wm t / 1024 fits in 39 bits and is shifted by 39 - we, which is at
+least 8, so the lowest 7 bits are dropped before the stage register. The
+output logic shifts out only the nine bits of the quotient that reach the
+LLR. It saturates when the bits above them are not all copies of the sign,
+and also when the quotient is 255 or -256, because those round beyond 127.
+Its result goes into the output buffer without a further register.
+
+The demapper pipeline never stalls, and llr_ready_i reaches only its output
+buffer. An item is taken only when the buffer has a free entry, which is
+reserved for it at once. Its pass-through fields wait in the entry while the
+stages compute its LLRs, and the LLRs with their saturation count join them
+in item order. An entry is held from the cycle after the item is taken to the
+cycle in which pack takes it, so the buffer has five entries (the three
+stages plus two) and the demapper keeps up with one item per cycle while
+llr_ready_i is high. item_ready_o is the not-full flag of the buffer.
+
+The Layers parameter of oyx_demap sets the number of layer datapaths, and
+its default of 2 is the product. A layout at reduced size can set it to 1.
+A two-layer symbol item then takes two cycles. In the first, layer 0 enters
+the datapath with item_ready_o low, and in the second, layer 1 enters and the
+item is taken. The buffer entry is checked in the first cycle and stays free
+for the second, because no other item can be taken in between. The LLRs of
+layer 0 wait in a register for those of layer 1. Report items and one-layer
+items still take one cycle. The demapper then keeps up with one two-layer
+item every two cycles, which is half the rate that the equalizer reaches at
+N = 8. On a testbench built with DemapLayers = 1
+(make -C dv/tb build BUILD=$PWD/build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
+the perf_slot job takes 318,089 cycles against the limit of 184,000, so the
+reduced size serves layout only. At the top level you set it through the DemapLayers parameter of
+oyx_top, which reaches only oyx_demap. For a layout of the unit alone, the
+flow takes it from VERILOG_TOP_PARAMS, for example
+PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
+
+The table gives the demapper synthesized alone with
+SYNTH_UNIT=oyx_demap make synth, and with VERILOG_TOP_PARAMS="Layers 1" added
+for the reduced size. Slack is the worst setup slack at the slow corner
+before placement, at 2,604 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layers
+     - Standard cells
+     - Area (um2)
+     - Setup slack (ps)
+   * - 2
+     - 38,300
+     - 4,544
+     - 445
+   * - 1
+     - 22,512
+     - 2,738
+     - 525
 
 Augmented matrix unit
 ~~~~~~~~~~~~~~~~~~~~~
@@ -416,6 +531,13 @@ has no write-back in flight, and each further row is checked again and waits
 if its write-back is still in flight. A pass 1 starts at least 3 cycles after
 the previous pass 1 ended, because the lanes share their accumulators.
 
+The Lanes parameter of oyx_qrd sets the number of lanes and the width of the
+register file, and its default of 8 is the product. A layout at reduced size
+sets it lower, for example Lanes = 4 through VERILOG_TOP_PARAMS, and then
+takes jobs with N up to Lanes only. The columns without a lane read as zero.
+make -C dv/unit/qrd test LANES=4 runs the unit testbench on that build with
+N limited to 4.
+
 An 8 x 8 pair takes 560 lane cycles: 400 pass rows, 144 filter rows and 16
 coefficient cycles. The unit testbench measures 561 cycles per pair with rows
 and banks always ready. busy_o is high from the first pass of a task until
@@ -435,7 +557,9 @@ then M stream beats with their row index. The products cannot be stalled.
    * - Step
      - Work
    * - Adder tree
-     - Two stages over the eight lanes, at full width
+     - Three stages at full width: four rows of full adders reduce the
+       eight lanes to a sum and a carry word, then the low 28 bits and the
+       high 28 bits with the low carry are added in turn
    * - Hold beat
      - mse, dead, t1, t2 and the two RECIP inputs of the layer
    * - Stream beats
@@ -444,7 +568,8 @@ then M stream beats with their row index. The products cannot be stalled.
      - Two requests per layer in slot order, tagged with the slot and the
        request; a dead layer sends 2^23 twice
    * - Responses
-     - sinr8, report and weight, or Pg, Lg and gm, on one shared multiplier
+     - sinr8, U, report and weight, or Pg, Lg and gm, on one shared multiplier
+       whose product is normalized once for both wm and gm
    * - Row
      - One entry per cycle: rnd(S[m], sh), the gain product and sat_16
 
@@ -478,7 +603,14 @@ of one slot from first to last. A block is written as one burst, or two when
 it crosses a 4 KB boundary, and a burst is issued only when all its beats are
 in the 64-beat write buffer, so a block must not exceed 64 beats. W beats of
 a burst start after its AW has been accepted and follow each other without a
-gap. A beat marked killed is written with zero strobes.
+gap. Write beats carry no killed bit, so the blocks of a killed job are
+written like any other.
+
+The write buffer holds data only. For each burst the DMA keeps the first
+strobed byte of its first beat and the last strobed byte of its last beat,
+and rebuilds the strobes from them, so the strobes of a block must form one
+run of bytes. Every block and report of pack meets this rule, and an
+assertion checks it on every beat.
 
 .. list-table::
    :header-rows: 1
@@ -496,7 +628,8 @@ gap. A beat marked killed is written with zero strobes.
      - One-cycle pulse in the cycle after a SLVERR or DECERR write response,
        with the slot and the start address of the burst
 
-kill_i is not used yet, and a killed command is read like any other.
+The DMA does not look at kills. A killed command is read like any other, and
+its beats carry the killed bit.
 
 Packing
 ~~~~~~~
@@ -530,8 +663,8 @@ of the macros are in rtl/macros.
      - Array
      - Macros
    * - Descriptor queue (oyx_regs)
-     - 16 x 512
-     - 8 fakeregfile_64x64
+     - 128 x 64
+     - 1 fakeregfile_128x64
    * - H and noise staging (oyx_aug)
      - 36 x 256
      - 4 fakeregfile_64x64
@@ -543,25 +676,34 @@ of the macros are in rtl/macros.
      - 2 fakeregfile_64x64
    * - Filter banks (oyx_fbuf)
      - 16 x 512
-     - 8 fakeregfile_64x64
+     - 12 fakeregfile_32x46
    * - IQ buffer (oyx_eq)
      - 128 x 256
      - 4 fakeregfile_128x64
    * - Write buffer (oyx_dma)
-     - 64 x 288
-     - 5 fakeregfile_64x64
+     - 64 x 256
+     - 4 fakeregfile_64x64
 
-make elab reports the macro count of the whole design (33 fakeregfile_64x64
-and 4 fakeregfile_128x64).
+A user can ask the wrapper for fakeregfile_32x46 (parameter Shallow) when
+its array has at most 32 words. oyx_fbuf does, because its 16 words would
+fill a quarter of a 64-word macro. The filter banks hold 8,192 bits, and the
+twelve 32 x 46 macros place 17,664 bits on 1,226 um2, against 32,768 bits
+on 1,873 um2 for eight fakeregfile_64x64 (macro outlines from the LEF
+files).
+
+make elab reports the macro count of the whole design (16 fakeregfile_64x64,
+12 fakeregfile_32x46 and 5 fakeregfile_128x64).
 
 Formats
 -------
 
 The formats of the Arithmetic section were checked with make ranges, which
-runs the model on 1,440 tasks of every shape from 1 x 1 to 8 x 8 at SNR 0 to
-30 dB and at 30 to 80 dB, at a received level of 4,096 and of 16 rms. Every
-bounded quantity stayed inside its format. The figures below are from the
-run at 0 to 30 dB and 16 rms, the one that reaches the widest exponents.
+runs the model three times on 1,440 tasks of every shape from 1 x 1 to 8 x 8:
+at SNR 0 to 30 dB and at 30 to 80 dB with a received level of 4,096 rms, and
+at 0 to 30 dB with 16 rms. Every bounded quantity stayed inside its format
+in all three runs. make ranges fails on the two runs at 0 to 30 dB. The figures
+below are from the run at 0 to 30 dB and 16 rms, the one that reaches the
+widest exponents.
 
 .. list-table::
    :header-rows: 1
@@ -587,15 +729,18 @@ run at 0 to 30 dB and 16 rms, the one that reaches the widest exponents.
    * - row exponent X
      - signed 8
      - -22 to -4 (all runs)
-   * - weight
-     - unsigned 18, 8 fraction bits
-     - 0 to 262,143 (saturates at high SINR)
+   * - weight mantissa wm
+     - unsigned 16, leading one not stored
+     - 32,775 to 65,535
+   * - weight exponent we
+     - 0 to 31, 0 for a zero weight
+     - 4 to 31 (limited at high SINR)
    * - x parts
      - signed 16, 8 fraction bits
      - -7,168 to 7,974
    * - LLR before the clamp
      - 
-     - -313,087 to 283,007
+     - -4,368,317 to 4,179,904
 
 y2 reaches 2^24 when y is exactly 2.0, so it is kept as an unsigned 25-bit
 value.
@@ -611,3 +756,69 @@ engine waits on the bank ping-pong for the rest. The slot job
 up to 200 cycles and 25% ready gaps) runs in about 161,000 cycles against
 184,000.
 
+
+Reduced equalizer for layout
+----------------------------
+
+oyx_eq is too large to be laid out whole on the reference flow, so you can
+build it with half its MAC array. The parameter LayersPerCycle of oyx_eq
+sets how many layers the array serves per cycle, and oyx_top passes its own
+parameter EqLayersPerCycle down to it. The product and every test use the
+default of 2.
+
+With 1, the array holds 8 complex MACs. A layer pair with MAC work is then
+issued as two beats, the even layer and then the odd one, and both beats
+read the same filter word and IQ beat. The symbol of the even layer waits in
+a holding register until the odd one completes the item. Report items,
+killed items and the single last layer of an odd N take one beat. The
+results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Setting
+   * - Verilator harness
+     - make -C dv/tb build BUILD=$PWD/build/tb_eq1 VERILATOR="verilator -GEqLayersPerCycle=1"
+   * - Synthesis of oyx_eq alone
+     - SYNTH_UNIT=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make synth
+   * - Layout of oyx_eq
+     - PNR_UNITS=oyx_eq PNR_MAX_CELLS=70000 VERILOG_TOP_PARAMS="LayersPerCycle 1" make pnr
+
+The flow passes VERILOG_TOP_PARAMS to the slang frontend as a top-level
+parameter override. slang ignores an override that names no parameter of the
+top module, so in a make pnr run of several units only oyx_eq is reduced.
+
+make synth with SYNTH_UNIT=oyx_eq gives the figures below at the slow
+corner before placement. The four IQ buffer macros (1,124 um2) are not in
+the cell area.
+
+.. list-table::
+   :header-rows: 1
+
+   * - LayersPerCycle
+     - Standard cells
+     - Cell area (um2)
+     - Worst setup slack (ps)
+   * - 2
+     - 114,504
+     - 14,858
+     - +758
+   * - 1
+     - 66,478
+     - 8,777
+     - +823
+
+The reduced equalizer is still about 6,500 cells above the 60,000 that one
+layout on the reference machine can take, and above the default 40,000-cell
+limit of make pnr, which is why the layout setting above raises
+PNR_MAX_CELLS. The next step would halve the antennas the array takes per
+cycle and accumulate two beats per layer. The sample select, the output FIFO
+and the item pipeline do not shrink with either setting.
+
+On the reduced harness, 38 of the 39 tests of the top, wide, corner,
+recovery and slot groups of dv/tb/tests.txt, other than the three sat_*
+tests, pass bit-exact. The sat_* tests have not been run at this setting.
+err_slot_8x8_last_write reaches its 250,000-cycle watchdog before the write
+error that it waits for, because the slot job takes 318,268 cycles at this
+setting (test perf_slot).

@@ -34,16 +34,16 @@ Running the plan
      - The model self-test against a double-precision QR and MMSE
    * - ``make accuracy``, ``make corners``
      - The model against floating point on random and corner channels
-   * - ``sby -f dv/formal/<name>.sby``
-     - One proof of ``dv/formal``, run from the repository root
+   * - ``make formal``
+     - Every SymbiYosys proof and cover task of ``dv/formal``, listed below
 
 Coverage
 --------
 
 ``make coverage`` builds the testbench a second time, in ``build/tb_cov``,
 with Verilator line and user coverage and with the cover points of
-``dv/tb/oyx_cover.sv`` and ``dv/tb/oyx_cover_scale.sv``, which are bound into
-the design. It runs the tests of ``dv/tb/tests.txt`` four at a time (set
+``dv/tb/oyx_cover.sv`` and the ``dv/tb/oyx_cover_*.sv`` files, which are bound
+into the design. It runs the tests of ``dv/tb/tests.txt`` four at a time (set
 ``COV_JOBS`` to change that), merges the counts with ``verilator_coverage``,
 and prints the figures for each RTL file and in total, then every cover point
 with the tests that hit it. The missed points and the annotated sources are
@@ -62,9 +62,9 @@ branch, because every RAM of the block maps to macros. The instances and
 parameter sets of one module are merged, so a point counts as hit when any
 instance hits it.
 Tests that pass are counted, and so are the tests listed in
-``dv/known_issues.txt``. Those fail on a disputed one-cycle read timing, not
-on the behaviour that their cover points record, and the target reports each
-of them by name.
+``dv/known_issues.txt``. Those fail for the reason listed there, not on the
+behaviour that their cover points record, and the target reports each of them
+by name.
 
 The target fails when either figure is below 90%, when a cover point is not
 hit, when a test fails, or when an exclusion matches nothing.
@@ -72,7 +72,14 @@ hit, when a test fails, or when an exclusion matches nothing.
 They cover the simulation models of the RAM macros, the functions that run
 only at elaboration, and the arms that end in a return statement, which
 Verilator 5.052 never counts. The excluded points are listed in
-``build/cov/missed.txt``, so you can see what the figures leave out.
+``build/cov/missed.txt``, so you can see what the figures leave out. The
+saturation arms among them are measured by the cover points of the next
+section instead.
+
+The same file lists, as ``cover NAME -- reason``, the cover points that no
+legal input can reach, each with the reasoning from the arithmetic. These are
+reported but not required, and the target fails if one of them is hit,
+because its reason would then be wrong.
 
 Use cases
 ---------
@@ -91,13 +98,16 @@ Use cases
        ``writes_8_outstanding``
    * - 2. Equalized symbols within -40 dB of double-precision MMSE, LLR signs
        on 99.9% of bits
-     - ``make accuracy``; every top-level job is bit-exact against the model
+     - ``make accuracy``, which also counts the LLRs output as zero whose
+       float LLR is 1 unit or more and fails on more than the 3 listed in
+       ``dv/known_issues.txt``; every top-level job is bit-exact against the
+       model
      - None, the check is on the model
    * - 3. Shape change at run time, M of 1 to 8, N of 1 to M, any PRB range
        and noise, bit-exact
      - ``mix_shapes``, ``mix_random_jobs``, ``b2b_2x2_then_1x1``,
        ``b2b_4x2_then_2x2``, ``job_3x3_16qam``, ``job_4x4_64qam``,
-       ``job_8x8_256qam``, the ``job_2x2_*`` tests
+       ``job_8x8_256qam``, ``shapes_all``, the ``job_2x2_*`` tests
      - ``pair_cg.shape.mM_nN`` for all 36 shapes, ``pair_cg.qm.*``,
        ``shape_change_in_flight``, ``four_jobs_active``, ``two_occasions``
    * - 4. Per-layer SINR within 0.5 dB, unbiasing gain
@@ -109,10 +119,11 @@ Use cases
      - ``err_read_h``, ``err_read_noise``, ``err_read_iq``,
        ``err_write_llr``, ``err_write_sinr``, ``abort_mid_job``,
        ``abort_enabled``, ``abort_before_issue``, ``invalid_each_rule``,
-       ``reset_mid_job``
+       ``reset_mid_job``, ``kill_queued_writes_abort``,
+       ``kill_queued_writes_read_error``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
-       ``kill_with_writes_outstanding``
+       ``abort_with_jobs``, ``kill_with_writes_outstanding``
 
 Invariants
 ----------
@@ -132,7 +143,11 @@ Invariants
        so the triangular part holds by construction.
    * - Every RE writes exactly one LLR group, to its own address, once
      - The memory check at the end of every top-level test counts the writes
-       of every byte and fails on a byte written twice or never
+       of every byte and fails on a byte written twice or never, and on a
+       byte outside every job's LLR and SINR bytes. A killed job may write
+       only its own bytes, and the ``kill_queued_writes_*`` tests, which kill
+       a job with write blocks queued, also check that each of its LLR blocks
+       and SINR reports is written in full or not at all
    * - The equalizer never reads a filter bank that the QR side is writing
      - The ``WriteOnlyQrBank`` and ``ReadOnlyEqBank`` assertions of
        ``oyx_fbuf`` in every test, and ``dv/formal/job_banks.sby``
@@ -148,13 +163,17 @@ Corner cases
      - Tests
      - Cover points
    * - Rank-deficient H, a zero column or two equal columns, small noise
-     - ``corner_channels``, ``make corners``
+     - ``corner_channels``, ``make corners``, which fails if the worst
+       layer's symbol error of two equal columns at small noise rises above
+       -8.6 dB (known -9.1 dB)
      - ``floored_task``
    * - Noise variance programmed as zero
      - ``corner_zero_noise``, ``corner_channels``
      - ``zero_noise``, ``floored_task``
    * - A column norm below the smallest scaling shift
-     - ``corner_singular_task``, ``corner_channels``
+     - ``corner_singular_task``, ``corner_channels``, ``make corners``, which
+       fails if that layer's symbol error at zero noise rises above -14.0 dB
+       (known -14.5 dB)
      - ``singular_task``
    * - A one-PRB job followed by a layer-count change
      - ``b2b_one_prb_layer_change``, ``corner_one_prb_layers``
@@ -163,6 +182,86 @@ Corner cases
      - ``err_slot_8x8_read``, ``err_slot_8x8_write``,
        ``err_slot_8x8_last_write``
      - ``error_mid_job``, ``error_after_kill``
+
+Saturations and clamps
+----------------------
+
+Every saturation and clamp of the arithmetic in the microarchitecture
+specification has a cover point, in both directions where there are two. The
+points on the augmented rows, the filter writes, the equalizer items and the
+demapper items are taken at the unit interfaces in ``dv/tb/oyx_cover.sv``. A
+limit that shows only inside a unit is taken from that unit's own signals by
+``oyx_cover_scale.sv`` (oyx_aug_scale), ``oyx_cover_pivot.sv``
+(oyx_qrd_chain), ``oyx_cover_lane.sv`` (oyx_qrd_lane), ``oyx_cover_filt.sv``
+(oyx_filt) and ``oyx_cover_row.sv`` (oyx_filt_row). Points marked unreachable
+are listed with their reasons in ``dv/coverage_exclusions.txt``.
+
+The ``sat_*`` tests write H, noise and IQ directly and check that the model
+reaches each limit that the stimulus aims at, so they fail if a change of the
+arithmetic moves a limit out of their reach.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 24 40
+
+   * - Limit
+     - Tests
+     - Cover points
+   * - Noise floor V = max(s2 2^20, Pmax), applied and not applied
+     - ``sat_scaling_limits``, ``corner_zero_noise``, ``corner_channels``,
+       ``mix_random_jobs``, and every job test for noise above the floor
+     - ``aug_noise_floor_applied``, ``aug_noise_above_floor``
+   * - V = 0, and a pivot norm below 2^8 (pivot shift held at 17)
+     - ``sat_scaling_limits``, ``corner_singular_task``, ``corner_channels``,
+       and every test with a killed pair for the pivot
+     - ``aug_zero_variance``, ``qrd_pivot_singular``
+   * - Noise shift v at -2 (s2 of 2^30 or more) and at 23 (V below 4)
+     - ``sat_scaling_limits``
+     - ``aug_noise_shift_lowest``, ``aug_noise_shift_highest``
+   * - Column shift b_n at 4 (full-scale column on 8 rows) and at 31 (zero
+       column with V of 1)
+     - ``sat_scaling_limits``
+     - ``aug_column_shift_lowest``, ``aug_column_shift_highest``
+   * - Pivot shift s at -1 (norm of 2^44 or more), norm length clamp at 2^46
+     - ``sat_scaling_limits``
+     - ``qrd_pivot_shift_lowest``, ``qrd_pivot_norm_above_top`` (unreachable)
+   * - sat_24 of the normalized pivot column and of the updated columns
+     - None
+     - ``qrd_normalize_sat_high``, ``qrd_normalize_sat_low``,
+       ``qrd_update_sat_high``, ``qrd_update_sat_low`` (all unreachable)
+   * - Dead layer (mse of 2^24 or more), all-zero row (mx = 0), max(mse, 1)
+     - ``sat_scaling_limits``, ``corner_channels``
+     - ``filt_dead_layer``, ``filt_zero_row``, ``filt_mse_floor``
+       (unreachable)
+   * - sinr8 clamped to 2^24 - 1 and to 0
+     - ``sat_scaling_limits``, ``corner_zero_noise``, ``corner_channels``,
+       ``mix_random_jobs``
+     - ``filt_sinr_clamp_high``, ``filt_sinr_clamp_low`` (unreachable)
+   * - Report at 65535 and weight at its upper limit (we 31, wm 2^16 - 1)
+     - ``sat_scaling_limits``, the ``corner_*`` tests, ``mix_random_jobs``,
+       ``job_8x8_256qam``
+     - ``filt_report_limit``, ``filt_weight_limit``
+   * - sat_16 of the filter mantissas
+     - ``sat_filter_gain``
+     - ``filt_gain_sat_high``, ``filt_gain_sat_low`` (unreachable)
+   * - sat_8 of the row exponent
+     - None
+     - ``filt_exp_sat_high``, ``filt_exp_sat_low`` (both unreachable)
+   * - Row exponent beyond the equalizer shift range (X above 15 or below -37)
+     - None
+     - ``eq_shift_floor``, ``eq_shift_ceiling`` (both unreachable)
+   * - sat_16 of the equalized symbol
+     - ``sat_symbols``, ``sat_scaling_limits``, ``corner_channels``
+     - ``eq_symbol_sat_high``, ``eq_symbol_sat_low``
+   * - LLR clamped to 127 and -127
+     - ``sat_symbols`` and every job test
+     - ``llr_clip_high``, ``llr_clip_low``, ``llr_saturated``
+
+The filter mantissa saturates only when the largest part of a row rounds to
+within about 128 of 2^23 and the gain mantissa lies within about 256 of 2^24.
+``sat_filter_gain`` finds such channels in the model (a 1x1 channel of
+8192 + j h_im at zero noise) before it runs them. The low side cannot
+saturate, because rnd(S[m], sh) is at least -2^23.
 
 Resets
 ------
@@ -236,8 +335,11 @@ then replays the run with the other request placed around that cycle.
    * - A DESC window write while the queue holds 16 descriptors
      - ``reg_window_keep``, ``reg_overflow``
      - ``meet_window_write_full``
+   * - A DESC window write or DESC_PUSH while the previous push is copied
+     - ``reg_push_back_to_back``, ``reg_partial_strobe``
+     -
    * - ABORT or SOFT_RESET in the cycle a job starts
-     - ``meet_abort_start``, ``meet_soft_reset_start`` (known issues)
+     - ``meet_abort_start``, ``meet_soft_reset_start``
      - ``meet_abort_start``, ``meet_soft_reset_start``
    * - Several clients requesting the reciprocal unit
      - Every job test
@@ -255,6 +357,15 @@ Registers, queues and the bus
      - Cover points
    * - Reset values, ID and VERSION
      - ``reg_reset_values``, ``reg_id_version``
+     -
+   * - Writes with partial strobes refused at the window, CTRL, IRQ_ENABLE,
+       DESC_PUSH, CMPL_POP and read-only registers
+     - ``reg_partial_strobe``
+     -
+   * - Window writes and pushes back to back with a push, each with exactly
+       the wait states of the copy cycle of its word, and reads and other
+       writes without wait states
+     - ``reg_push_back_to_back``
      -
    * - Unmapped addresses and a pop of an empty queue
      - ``reg_unmapped``, ``reg_pop_empty``
@@ -302,11 +413,69 @@ at every shape, with two-task and single-task pairs, stalls on both sides, and
 a clear or reset with pairs in flight. The coverage of the unit testbenches
 is not measured.
 
+Formal proofs
+-------------
+
+``make formal`` runs each task below with SymbiYosys in ``dv/formal`` and
+fails if a task fails or takes more than 240 seconds. Every proof task is
+unbounded, by k-induction at k = 1, and its harness states the invariants
+that the induction step needs. Every cover task is bounded and must reach
+the listed states within its depth.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 60
+
+   * - File and task
+     - Kind
+     - What it shows
+   * - ``regs_queue.sby`` prove
+     - k-induction, k = 1
+     - Entry reservation and conservation across queued, started and
+       posted entries, push and pop decisions, and window and push wait
+       states behind the copy, at most 6 cycles
+   * - ``regs_queue.sby`` cover
+     - cover, depth 48
+     - Entries in all three places, a refused push, a completed soft reset
+       and a push that waits for the whole copy
+   * - ``job_banks.sby`` prove
+     - k-induction, k = 1
+     - Bank ownership, legal bank moves and the order of pairs handed from
+       the QR side to the equalizer, none lost or duplicated
+   * - ``job_banks.sby`` cover
+     - cover, depth 24
+     - Both banks held by the equalizer, and a handoff in the cycle a bank
+       fills
+   * - ``job_slots.sby`` prove
+     - k-induction, k = 1
+     - A slot is started only when free, its record is posted only when
+       nothing of it is left, and no command or pair names a posted slot
+   * - ``job_slots.sby`` cover
+     - cover, depth 40
+     - A slot reused after its record
+   * - ``dma_rd.sby`` outstanding, idle, credits
+     - k-induction, k = 1
+     - Outstanding read bursts agree between issue, bus and tracker (at
+       most 8), idle slots have nothing queued or in flight, and credits
+       add up to the buffer sizes (3 H and 5 IQ credits in the harness)
+   * - ``dma_rd.sby`` cover
+     - cover, depth 24
+     - Eight bursts outstanding, and both buffers filled and drained
+   * - ``dma_wr.sby`` outstanding, idle, buffer
+     - k-induction, k = 1
+     - Outstanding write bursts agree (at most 8), W never leads its AW,
+       idle slots have nothing open or in flight, and the buffer level
+       matches its bursts (4-beat buffer in the harness)
+   * - ``dma_wr.sby`` cover
+     - cover, depth 24
+     - Eight bursts outstanding, and a full buffer that drains to empty
+
 Not covered
 -----------
 
-The following cases have no test that shows they are reached.
-
-* The saturation arms of ``oyx_qrd_lane``, ``oyx_eq_mac`` and
-  ``oyx_filt_row`` end in a return statement and are not measured. No cover
-  point shows whether a test saturates there.
+The saturation arms of ``oyx_qrd_lane``, ``oyx_eq_mac`` and ``oyx_filt_row``
+end in a return statement, so line and branch coverage do not count them.
+The cover points of the section Saturations and clamps take their place. The
+intermediate clamp of ``oyx_eq_mac`` (the scaled sum held to 18 bits before
+the final rounding) has no cover point of its own, because it engages only
+together with ``eq_symbol_sat_high`` or ``eq_symbol_sat_low``.

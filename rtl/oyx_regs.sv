@@ -65,19 +65,25 @@ module oyx_regs
   // Setup phase decode
   logic setup;
   logic access;
+  logic waiting;
+  logic complete;
   logic [ApbAddrW-1:0] addr;
   logic mapped;
   logic [ApbDataW-1:0] read_data;
   access_e write_kind;
   logic write_error;
+  logic partial_write;
+  logic [2:0] window_row;
+  logic window_wait;
 
   // Access phase, decided in the setup phase
   access_e access_kind_q;
   logic access_pending_q;
   logic [ApbDataW-1:0] prdata_q;
   logic pslverr_q;
-  logic pready_q;
+  logic pready_q, pready_d;
   logic [3:0] window_word_q;
+  logic [2:0] wait_row;
 
   // Control and status
   logic enable_q;
@@ -93,9 +99,6 @@ module oyx_regs
   logic [CountW-1:0] perf_cycles_q;
   logic [CountW-1:0] perf_qr_busy_q;
   logic [CountW-1:0] perf_eq_busy_q;
-  logic [CountW-1:0] perf_cycles_next;
-  logic [CountW-1:0] perf_qr_busy_next;
-  logic [CountW-1:0] perf_eq_busy_next;
 
   // Per-entry interrupt requests, indexed in push order
   logic window_irq_q;
@@ -114,22 +117,43 @@ module oyx_regs
 
   // Descriptor and completion queues
   logic [LevelW-1:0] desc_level;
+  logic [3:0] safe_row;
   logic cmpl_in_ready;
   logic cmpl_out_valid;
   cmpl_t cmpl_head;
   logic [LevelW-1:0] cmpl_level;
   logic [LevelW-1:0] cmpl_level_next;
+  logic posting_started;
+  logic posting_queued;
+  logic [LevelW-1:0] desc_shown;
+  logic [JobsW-1:0] jobs_shown;
+  logic busy;
   cmpl_t cmpl_window;
   logic [CmplWords-1:0][31:0] cmpl_words;
 
   assign setup = apb_psel_i && !apb_penable_i;
   assign access = apb_psel_i && apb_penable_i && access_pending_q;
+  assign waiting = access && !pready_q;
+  assign complete = access && pready_q;
   assign addr = {apb_paddr_i[ApbAddrW-1:2], 2'b00};
+  assign partial_write = apb_pwrite_i && (apb_pstrb_i != 4'b1111);
 
-  // Judge an access on the state at the start of its access phase
+  // Judge a push or a pop on the state at the start of its access phase
   assign soft_reset_active_d = do_soft_reset || (soft_reset_active_q && !clear_q);
   assign cmpl_level_next = cmpl_level + LevelW'(cmpl_valid_i);
-  assign cmpl_window = (cmpl_level != '0) ? cmpl_head : (cmpl_valid_i ? cmpl_i : '0);
+
+  // Show the oldest record as it stands in the setup cycle
+  assign cmpl_window = (cmpl_level != '0) ? cmpl_head : '0;
+
+  // Count a record on its way into the completion queue where its descriptor was, because the
+  // job side releases the descriptor a cycle before the record arrives. Only a descriptor that
+  // never started completes as FLUSHED or INVALID_DESCRIPTOR.
+  assign posting_queued = cmpl_valid_i
+      && ((cmpl_i.status == STATUS_FLUSHED) || (cmpl_i.status == STATUS_INVALID_DESCRIPTOR));
+  assign posting_started = cmpl_valid_i && !posting_queued;
+  assign desc_shown = desc_level + LevelW'(posting_queued);
+  assign jobs_shown = jobs_active_i + JobsW'(posting_started);
+  assign busy = (jobs_active_i != '0) || posting_started;
 
   // Lay out the record as words
   always_comb begin
@@ -143,15 +167,18 @@ module oyx_regs
     cmpl_words[5] = cmpl_window.cycles;
   end
 
-  // Decode the address
+  // Decode the address. Read data is loaded at the end of the setup cycle, so every field reads
+  // as it stood in that cycle.
   always_comb begin
     mapped = 1'b1;
     read_data = '0;
     write_kind = ACC_NONE;
     write_error = 1'b0;
+    window_row = '0;
 
     if (addr[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6]) begin
       write_kind = (desc_level == FullLevel) ? ACC_NONE : ACC_WINDOW;
+      window_row = addr[5:3];
     end else if (addr[ApbAddrW-1:5] == RegCmplBase[ApbAddrW-1:5]) begin
       read_data = cmpl_words[addr[4:2]];
     end else begin
@@ -163,14 +190,14 @@ module oyx_regs
           write_kind = ACC_CTRL;
         end
         RegStatus: begin
-          read_data[StatusBusyBit] = jobs_active_i != '0;
-          read_data[StatusSoftResetBit] = soft_reset_active_d;
-          read_data[StatusDescLevelLsb+:LevelW] = desc_level;
-          read_data[StatusJobsLsb+:JobsW] = jobs_active_i;
-          read_data[StatusCmplLevelLsb+:LevelW] = cmpl_level_next;
+          read_data[StatusBusyBit] = busy;
+          read_data[StatusSoftResetBit] = soft_reset_active_q;
+          read_data[StatusDescLevelLsb+:LevelW] = desc_shown;
+          read_data[StatusJobsLsb+:JobsW] = jobs_shown;
+          read_data[StatusCmplLevelLsb+:LevelW] = cmpl_level;
         end
         RegIrqStatus: begin
-          read_data[IrqBits-1:0] = irq_status_q | irq_set;
+          read_data[IrqBits-1:0] = irq_status_q;
           write_kind = ACC_IRQ_STATUS;
         end
         RegIrqEnable: begin
@@ -178,15 +205,16 @@ module oyx_regs
           write_kind = ACC_IRQ_ENABLE;
         end
         RegEntries: read_data[LevelW-1:0] = entries_q;
-        RegPerfCycles: read_data = perf_cycles_next;
-        RegPerfQrBusy: read_data = perf_qr_busy_next;
-        RegPerfEqBusy: read_data = perf_eq_busy_next;
+        RegPerfCycles: read_data = perf_cycles_q;
+        RegPerfQrBusy: read_data = perf_qr_busy_q;
+        RegPerfEqBusy: read_data = perf_eq_busy_q;
         RegDescPush: begin
           if ((entries_q == FullLevel) || soft_reset_active_d) begin
             write_kind  = ACC_REFUSED;
             write_error = 1'b1;
           end else begin
             write_kind = ACC_PUSH;
+            window_row = '1;
           end
         end
         RegCmplPop: begin
@@ -201,6 +229,23 @@ module oyx_regs
     end
   end
 
+  // Hold a window write or a push while the copy of the previous push still needs the window
+  // rows it would change. A push needs the last row, so it waits for the whole copy.
+  assign wait_row = (access_kind_q == ACC_PUSH) ? '1 : window_word_q[3:1];
+
+  always_comb begin
+    window_wait = 1'b0;
+    if (setup) begin
+      window_wait = apb_pwrite_i && !partial_write
+          && ((write_kind == ACC_WINDOW) || (write_kind == ACC_PUSH))
+          && (4'(window_row) > safe_row);
+    end else if (waiting) begin
+      window_wait = 4'(wait_row) > safe_row;
+    end
+  end
+
+  assign pready_d = !window_wait;
+
   // Register the response in the setup phase
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -213,20 +258,20 @@ module oyx_regs
       abort_q <= 1'b0;
       soft_reset_q <= 1'b0;
     end else begin
-      pready_q <= 1'b1;
-      access_pending_q <= setup;
+      pready_q <= pready_d;
+      access_pending_q <= setup || waiting;
       abort_q <= 1'b0;
       soft_reset_q <= 1'b0;
       if (setup) begin
-        access_kind_q <= apb_pwrite_i ? write_kind : ACC_NONE;
+        access_kind_q <= (apb_pwrite_i && !partial_write) ? write_kind : ACC_NONE;
         prdata_q <= apb_pwrite_i ? '0 : read_data;
-        pslverr_q <= !mapped || (apb_pwrite_i && write_error);
+        pslverr_q <= !mapped || partial_write || (apb_pwrite_i && write_error);
         window_word_q <= addr[5:2];
-        if (apb_pwrite_i && (write_kind == ACC_CTRL)) begin
+        if (apb_pwrite_i && !partial_write && (write_kind == ACC_CTRL)) begin
           abort_q <= apb_pwdata_i[CtrlAbortBit];
           soft_reset_q <= apb_pwdata_i[CtrlSoftResetBit];
         end
-      end else begin
+      end else if (!waiting) begin
         access_kind_q <= ACC_NONE;
         prdata_q <= '0;
         pslverr_q <= 1'b0;
@@ -241,11 +286,11 @@ module oyx_regs
   assign soft_reset_o = soft_reset_q;
 
   // Carry out writes at the end of the access phase
-  assign do_ctrl = access && (access_kind_q == ACC_CTRL);
-  assign do_window = access && (access_kind_q == ACC_WINDOW);
-  assign do_push = access && (access_kind_q == ACC_PUSH);
-  assign do_pop = access && (access_kind_q == ACC_POP);
-  assign do_refused = access && (access_kind_q == ACC_REFUSED);
+  assign do_ctrl = complete && (access_kind_q == ACC_CTRL);
+  assign do_window = complete && (access_kind_q == ACC_WINDOW);
+  assign do_push = complete && (access_kind_q == ACC_PUSH);
+  assign do_pop = complete && (access_kind_q == ACC_POP);
+  assign do_refused = complete && (access_kind_q == ACC_REFUSED);
   assign do_flush = do_ctrl && (apb_pwdata_i[CtrlFlushBit] || apb_pwdata_i[CtrlSoftResetBit]);
   assign do_soft_reset = do_ctrl && apb_pwdata_i[CtrlSoftResetBit];
 
@@ -262,7 +307,7 @@ module oyx_regs
 
   always_comb begin
     irq_status_d = irq_status_q;
-    if (access && (access_kind_q == ACC_IRQ_STATUS)) begin
+    if (complete && (access_kind_q == ACC_IRQ_STATUS)) begin
       irq_status_d = irq_status_q & ~apb_pwdata_i[IrqBits-1:0];
     end
     irq_status_d = irq_status_d | irq_set;
@@ -288,7 +333,7 @@ module oyx_regs
       if (do_ctrl) begin
         enable_q <= apb_pwdata_i[CtrlEnableBit];
       end
-      if (access && (access_kind_q == ACC_IRQ_ENABLE)) begin
+      if (complete && (access_kind_q == ACC_IRQ_ENABLE)) begin
         irq_enable_q <= apb_pwdata_i[IrqBits-1:0];
       end
       soft_reset_active_q <= soft_reset_active_d;
@@ -311,14 +356,7 @@ module oyx_regs
   end
 
   assign clear_o = clear_q;
-  assign irq_o = irq_q;
-
-  // Read the counters with the count of the setup cycle, as STATUS is read.
-  // A clear never meets a read's setup cycle, because APB carries one transfer
-  // at a time, and the sums are the ones below, so synthesis merges them.
-  assign perf_cycles_next = perf_cycles_q + CountW'(jobs_active_i != '0);
-  assign perf_qr_busy_next = perf_qr_busy_q + CountW'(qr_busy_i);
-  assign perf_eq_busy_next = perf_eq_busy_q + CountW'(eq_busy_i);
+  assign irq_o   = irq_q;
 
   // Count busy cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -331,7 +369,7 @@ module oyx_regs
       perf_qr_busy_q <= '0;
       perf_eq_busy_q <= '0;
     end else begin
-      perf_cycles_q  <= perf_cycles_q + CountW'(jobs_active_i != '0);
+      perf_cycles_q  <= perf_cycles_q + CountW'(busy);
       perf_qr_busy_q <= perf_qr_busy_q + CountW'(qr_busy_i);
       perf_eq_busy_q <= perf_eq_busy_q + CountW'(eq_busy_i);
     end
@@ -347,6 +385,7 @@ module oyx_regs
       .flush_i     (do_flush),
       .enable_i    (enable_q),
       .level_o     (desc_level),
+      .safe_row_o  (safe_row),
       .desc_valid_o(desc_valid_o),
       .desc_o      (desc_o),
       .desc_ready_i(desc_ready_i)
@@ -371,17 +410,95 @@ module oyx_regs
 
   // Unused inputs
   logic unused;
-  assign unused = ^{apb_pstrb_i, apb_pprot_i, apb_paddr_i[1:0], cmpl_out_valid};
+  assign unused = ^{apb_pprot_i, apb_paddr_i[1:0], cmpl_out_valid};
 
-  // Queue and protocol invariants
+  // Count entries by where they are, and consecutive wait states, for the checks below
+`ifndef SYNTHESIS
+  logic [LevelW-1:0] queued_q;
+  logic [LevelW-1:0] with_job_q;
+  logic [LevelW-1:0] posted_q;
+  logic [LevelW+1:0] located;
+  logic [3:0] wait_count_q;
+  logic take;
+  logic push_write;
+  logic pop_write;
+  logic window_write;
+  logic push_kind;
+  logic copy_kind;
+
+  assign take = desc_valid_o && desc_ready_i;
+  assign located = (LevelW + 2)'(queued_q) + (LevelW + 2)'(with_job_q) + (LevelW + 2)'(posted_q);
+  assign push_write = apb_pwrite_i && !partial_write && (addr == RegDescPush);
+  assign pop_write = apb_pwrite_i && !partial_write && (addr == RegCmplPop);
+  assign window_write = apb_pwrite_i && !partial_write
+      && (addr[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6]);
+  assign push_kind = (access_kind_q == ACC_PUSH) || (access_kind_q == ACC_REFUSED);
+  assign copy_kind = (access_kind_q == ACC_WINDOW) || (access_kind_q == ACC_PUSH);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      queued_q <= '0;
+      with_job_q <= '0;
+      posted_q <= '0;
+      wait_count_q <= '0;
+    end else begin
+      queued_q <= queued_q + LevelW'(do_push) - LevelW'(take);
+      with_job_q <= with_job_q + LevelW'(take) - LevelW'(cmpl_valid_i);
+      posted_q <= posted_q + LevelW'(cmpl_valid_i) - LevelW'(do_pop);
+      wait_count_q <= waiting ? wait_count_q + 1'b1 : '0;
+    end
+  end
+`endif
+
+  // Entry reservation
   `OYX_ASSERT(entries_in_range_a, entries_q <= FullLevel)
+  `OYX_ASSERT(entries_conserved_a, (LevelW + 2)'(entries_q) == located)
+  `OYX_ASSERT(desc_level_counts_queued_a, desc_level == queued_q)
+  `OYX_ASSERT(cmpl_level_counts_posted_a, cmpl_level == posted_q)
+  `OYX_ASSERT(with_job_in_range_a, with_job_q <= FullLevel)
   `OYX_ASSERT_NEVER(push_at_full_a, do_push && (entries_q == FullLevel))
+  `OYX_ASSERT_NEVER(push_in_soft_reset_a, do_push && soft_reset_active_q)
   `OYX_ASSERT_NEVER(pop_when_empty_a, do_pop && (cmpl_level == '0))
   `OYX_ASSERT_NEVER(record_lost_a, cmpl_valid_i && !cmpl_in_ready)
-  `OYX_ASSERT(levels_within_entries_a,
-              ((LevelW + 1)'(desc_level) + (LevelW + 1)'(cmpl_level)) <= (LevelW + 1)'(entries_q))
-  `OYX_ASSERT(jobs_within_limit_a, jobs_active_i <= JobsW'(NumSlots))
-  `OYX_ASSERT_NEVER(setup_without_access_a, access_pending_q && !(apb_psel_i && apb_penable_i))
+  `OYX_ASSERT(jobs_within_limit_a, jobs_shown <= JobsW'(NumSlots))
+  `OYX_ASSERT(desc_shown_in_range_a, desc_shown <= FullLevel)
+  `OYX_ASSERT(clear_when_drained_a, clear_q |-> (desc_level == '0) && (with_job_q == '0))
   `OYX_ASSERT_NEVER(clear_outside_soft_reset_a, clear_q && !soft_reset_active_q)
+
+  // Decisions of the setup phase
+  `OYX_ASSERT(pending_follows_transfer_a, access_pending_q == $past(rst_ni && (setup || waiting)))
+  `OYX_ASSERT_NEVER(setup_without_access_a, access_pending_q && !(apb_psel_i && apb_penable_i))
+  `OYX_ASSERT(kind_only_in_access_a, access_pending_q || (access_kind_q == ACC_NONE))
+  `OYX_ASSERT(partial_write_refused_a,
+              access_pending_q && partial_write |-> (access_kind_q == ACC_NONE) && pslverr_q)
+  `OYX_ASSERT(
+      push_decision_a,
+      access_pending_q && push_write |-> push_kind && ((access_kind_q == ACC_PUSH) != pslverr_q))
+  `OYX_ASSERT(pop_decision_a,
+              access_pending_q && pop_write |-> (access_kind_q == ACC_POP) != pslverr_q)
+  `OYX_ASSERT(refused_pop_when_empty_a,
+              access_pending_q && pop_write && pslverr_q |-> cmpl_level == '0)
+  `OYX_ASSERT(
+      push_accepted_when_free_a,
+      complete && push_write && (entries_q != FullLevel) && !soft_reset_active_q |-> !pslverr_q)
+  `OYX_ASSERT(pop_accepted_when_posted_a,
+              complete && pop_write && (cmpl_level != '0) |-> !pslverr_q)
+  `OYX_ASSERT(push_kind_at_push_a, push_kind |-> push_write)
+  `OYX_ASSERT(pop_kind_at_pop_a, (access_kind_q == ACC_POP) |-> pop_write)
+  `OYX_ASSERT(window_kind_at_window_a, (access_kind_q == ACC_WINDOW) |-> window_write)
+  `OYX_ASSERT(copy_kind_accepted_a, copy_kind |-> !pslverr_q)
+  `OYX_ASSERT(push_kind_allowed_a,
+              (access_kind_q == ACC_PUSH) |-> (entries_q != FullLevel) && !soft_reset_active_q)
+  `OYX_ASSERT(refused_kind_blocked_a,
+              (access_kind_q == ACC_REFUSED) |-> (entries_q == FullLevel) || soft_reset_active_q)
+  `OYX_ASSERT(pop_kind_allowed_a, (access_kind_q == ACC_POP) |-> cmpl_level != '0)
+  `OYX_ASSERT(window_kind_allowed_a, (access_kind_q == ACC_WINDOW) |-> desc_level != FullLevel)
+
+  // Wait states, where safe_row is the copy row plus one while a copy runs
+  `OYX_ASSERT(wait_only_for_window_a, waiting |-> copy_kind)
+  `OYX_ASSERT(wait_behind_copy_a, waiting |-> (safe_row != 4'd8) && (4'(wait_row) >= safe_row))
+  `OYX_ASSERT(wait_count_behind_copy_a, waiting |-> safe_row >= wait_count_q + 4'd2)
+  `OYX_ASSERT(complete_after_copy_a, complete && copy_kind |-> 4'(wait_row) < safe_row)
+  `OYX_ASSERT(wait_bounded_a, wait_count_q <= 4'd6)
 
 endmodule

@@ -32,7 +32,11 @@ FORMATS = [
     ("G", 16, "signed 16, row exponent"),
     ("X_raw", 0, "exponent before sat_8"),
     ("X", 8, "signed 8"),
-    ("weight", 19, "unsigned 18, 8 fraction bits"),
+    ("U", 25, "unsigned 24, SINR in units of 2^(t1-23)"),
+    ("Pw", 0, "unsigned, U CQ"),
+    ("we0", 0, "weight exponent before the limits"),
+    ("wm", 17, "unsigned 16, weight mantissa"),
+    ("we", 6, "weight exponent, 0 to 31"),
     ("acc", 0, "signed, full width"),
     ("x", 16, "signed 16, 8 fraction bits"),
     ("z", 0, "signed, 8 fraction bits of A"),
@@ -102,7 +106,8 @@ def main():
     print("sbits is the signed width that holds min to max, limit the signed width of the format")
     outside = study("SNR 0 to 30 dB, received rms 4096", task_set(args.seed, (0, 30), 1.0, args.per_shape))
     study("SNR 30 to 80 dB, received rms 4096", task_set(args.seed + 1, (30, 80), 1.0, args.per_shape))
-    study("SNR 0 to 30 dB, received rms 16", task_set(args.seed + 2, (0, 30), 1 / 256, args.per_shape))
+    outside += study("SNR 0 to 30 dB, received rms 16",
+                     task_set(args.seed + 2, (0, 30), 1 / 256, args.per_shape))
     if outside:
         print("ranges: quantities outside their format at SNR 0 to 30 dB: " + ", ".join(outside))
         return 1
