@@ -21,13 +21,16 @@ export SDC_FILE = $(OYX_ROOT)/syn/constraint.sdc
 
 # Reduced sizes for layout
 # The full QR engine and equalizer are too large to route in the memory of one
-# machine, so they are laid out with two lanes (N up to 2) and one layer per
-# cycle
+# machine, so make pnr (OYX_LAYOUT=1, in its own work folder) lays them out
+# with two lanes (N up to 2) and one layer per cycle. make synth keeps the
+# product size.
+ifeq ($(OYX_LAYOUT),1)
 ifeq ($(OYX_UNIT),oyx_qrd)
 export VERILOG_TOP_PARAMS = Lanes 2
 endif
 ifeq ($(OYX_UNIT),oyx_eq)
 export VERILOG_TOP_PARAMS = LayersPerCycle 1
+endif
 endif
 
 # Synthesis

@@ -4,7 +4,7 @@ set -euo pipefail
 
 cd "$(dirname "$0")/.."
 root=$(pwd)
-work=$root/build/syn
+work=$root/build/pnr
 max_cells=${PNR_MAX_CELLS:-40000}
 units=${PNR_UNITS:-"oyx_regs oyx_job oyx_dma oyx_aug oyx_rsqrt oyx_qrd oyx_filt oyx_fbuf oyx_eq oyx_demap oyx_pack"}
 
@@ -47,7 +47,7 @@ mkdir -p "$work"
 
 # Run one flow at a time, because a routed unit can take most of the memory
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES=3 TMPDIR=/tmp)
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES=3 TMPDIR=/tmp OYX_LAYOUT=1)
 timed=(/usr/bin/time -f "peak memory %M kB, %e s")
 
 failed=""
@@ -55,7 +55,7 @@ for unit in $units; do
   log=$work/pnr_$unit.log
   : >"$log"
   rm -f "$work/logs/asap7/$unit/base/pnr_report.log"
-  echo "pnr: $unit, log in build/syn/pnr_$unit.log"
+  echo "pnr: $unit, log in build/pnr/pnr_$unit.log"
 
   # Synthesize and check the size
   echo "pnr: $unit synth"
