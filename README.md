@@ -1,5 +1,8 @@
 # Oyonnax-MIMO
 
+The VERSION register reads 1.0 (0x00010000). The release also needs the
+layout of every unit, which is not complete (see Known issues).
+
 Oyonnax-MIMO is a linear MMSE uplink MIMO detector for up to 8 receive
 antennas and 8 layers, written in SystemVerilog. For every PRB and DMRS
 occasion it decomposes the channel stacked on sigma times the identity by
@@ -36,11 +39,18 @@ A bit-exact C++ model ships with it.
 - Dynamic column scaling by even shifts, a noise floor 60 dB below the
   strongest column, 24-bit QR words, per-row filter exponents, and a rule that
   zeroes layers and tasks that are singular.
-- Per-layer SINR reports and SINR-scaled LLRs, saturated to 8 bits.
+- Per-layer SINR reports, and LLRs scaled by a per-layer weight with a 16-bit
+  mantissa and its own exponent, saturated to 8 bits.
 - APB4 register and descriptor port, 256-bit AXI4 master with 8 reads and 8
-  writes outstanding, one level interrupt, performance counters.
+  writes outstanding, one level interrupt, performance counters. Register
+  reads return the state of the setup cycle. Writes with partial strobes are
+  refused with PSLVERR. A window write or push waits at most 6 cycles while
+  the previous push is copied into the queue.
 - AXI errors, abort, flush and soft reset end each job with a completion
   record and leave the next job unaffected.
+- Pipelined for 384 MHz on ASAP7. The equalizer and the demapper run without
+  internal stalls, and the equalizer forms each complex product with three
+  real multipliers.
 
 The ports, registers, memory layouts and records are specified in
 [doc/interface.rst](doc/interface.rst), and the units and the exact
@@ -59,6 +69,7 @@ register header for software is [sw/oyx_regs.h](sw/oyx_regs.h).
 | dv/unit/ | Unit testbenches of the DMA and of the QR engine with filter formation |
 | dv/formal/ | SymbiYosys proofs |
 | dv/mutants/ | Table of deliberate one-line test faults |
+| dv/gl/ | Gate-level checks of the synthesized netlist |
 | doc/ | Specification, microarchitecture, design review, test plan |
 | syn/ | Synthesis and layout configuration for the OpenROAD flow on ASAP7 |
 | sw/ | Register header |
@@ -91,6 +102,8 @@ The targets are:
 | formal | SymbiYosys proofs of the descriptor queue, bank ownership, job slots and AXI counters |
 | mutants | The mutant table, each fault applied to a copy and run against its test |
 | synth, pnr | Synthesis and layout with the OpenROAD flow (outside CI) |
+| pnr-table | Table of the routed units from their reports, failing on a unit without one |
+| gl-test, gl-reset | The synthesized netlist of make synth runs job_2x2_qpsk_start in Verilator, and leaves reset from unknown state with every control output known in Icarus (outside CI) |
 
 The top-level tests run with random AXI latency up to 200 cycles, random
 ready gaps, random initial state and assertions on, and compare every byte of
@@ -100,47 +113,112 @@ memory and every completion record with the model.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,079 cycles | make test (perf_slot) |
-| QR engine busy in the slot job | at least 85% | 99.2% | make test (perf_slot) |
-| Equalizer busy in the slot job | at least 85% | 97.6% | make test (perf_slot) |
+| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,383 cycles | make test (perf_slot) |
+| QR engine busy in the slot job | at least 85% | 99.1% | make test (perf_slot) |
+| Equalizer busy in the slot job | at least 85% | 97.5% | make test (perf_slot) |
 | QR pair at 8 x 8 | at most 640 cycles | 561 cycles | make test (unit/qrd) |
 | Mean equalized symbol error against NumPy MMSE | at most -40 dB | -55.8 dB | make accuracy |
-| LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 99.998% | make accuracy |
-| Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.14 dB worst | make accuracy |
-| RTL lines and branches hit by the top-level tests | at least 90% | 100% and 100%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
-| Cover points of the test plan | all | 104 of 104 | make coverage |
-| SymbiYosys proofs and covers | all pass | 14 of 14 (7 unbounded proofs, 2 bounded at depth 10 and 12, 5 covers) | make formal |
-| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 28 killed, 1 proved equivalent, 1 waived | make mutants |
+| LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 664,781 bits | make accuracy |
+| Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst | make accuracy |
+| LLRs output as zero whose float LLR is at least 1 unit | none | 3 of 664,781 (known issue) | make accuracy |
+| RTL lines and branches hit by the top-level tests | at least 90% | 99.9% and 99.0%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
+| Cover points of the test plan | all | 123 of 123 reachable points hit, 12 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
+| SymbiYosys proofs and covers | all pass | 14 of 14: 9 unbounded proofs (k-induction), 5 covers at depth 24 to 48 | make formal |
+| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 31 rows: 29 killed, 1 proved equivalent by eqy, 1 waived | make mutants |
+
+## Synthesis and layout
+
+The clock is 2,604 ps (384 MHz). syn/constraint.sdc gives every port an
+input or output delay of 20% of the period at most and 5% at least. make
+synth times data paths at the slow corner (WC) before placement, and make
+pnr lays out one unit at a time from syn/config.mk and checks every net
+routed, no router violation and no negative setup or hold slack at WC and
+BC.
+
+Each unit synthesized alone at the product size (`SYNTH_UNIT=<unit> make
+synth`), standard cells and their area, macros, and the worst setup slack at
+WC before placement. Every unit meets the clock with the port budgets
+applied to its own ports. oyx_qrd was synthesized on the previous RTL of its
+files, which differs from the release only by the simulation assertions and
+the Lanes parameter at its default.
+
+| Unit | Cells | Cell area | Macros | Worst setup slack at WC |
+|---|---|---|---|---|
+| oyx_regs | 21,336 | 3,002 um2 | 1 fakeregfile_128x64 (281 um2) | +1,502 ps |
+| oyx_job | 19,210 | 2,733 um2 | none | +679 ps |
+| oyx_dma | 15,251 | 2,096 um2 | 4 fakeregfile_64x64 (936 um2) | +1,403 ps |
+| oyx_aug | 39,496 | 4,811 um2 | 4 fakeregfile_64x64 (936 um2) | +573 ps |
+| oyx_rsqrt | 20,949 | 2,693 um2 | none | +816 ps |
+| oyx_qrd | 202,901 | 25,506 um2 | 6 fakeregfile_64x64 | +219 ps |
+| oyx_filt | 29,529 | 4,017 um2 | 2 fakeregfile_64x64 (468 um2) | +910 ps |
+| oyx_fbuf | 4,791 | 818 um2 | 12 fakeregfile_32x46 (1,226 um2) | +1,689 ps |
+| oyx_eq | 114,412 | 14,876 um2 | 4 fakeregfile_128x64 (1,124 um2) | +658 ps |
+| oyx_demap | 38,300 | 4,544 um2 | none | +445 ps |
+| oyx_pack | 13,493 | 1,754 um2 | none | +1,018 ps |
+
+The whole block was synthesized flat by make synth in 65 minutes with a
+peak of 2.2 GB. Its timing report had not finished when this table was
+written, so its cell count and slack are not given here.
+
+The synthesized netlist of the whole block leaves reset from unknown state
+with every control output known (make gl-reset, Icarus, 203 cycles). The
+top-level test on the netlist (make gl-test) has not been run to its end.
+
+The RAMs use 106,496 of the 124,160 bits placed in macros (make elab lists
+33 macros). The H and noise staging of oyx_aug needs 36 of its 64 rows,
+because no smaller register file is in the platform, the filter row entries
+of oyx_filt use 112 of 128 bits a row, and the filter banks need 8,192 of
+the 17,664 bits of their twelve 32 x 46 macros, the smallest set that reads
+512 bits a cycle. The descriptor queue, the QR matrix store, the IQ buffer
+and the write buffer use every bit.
+
+make pnr lays out oyx_qrd with two lanes (N up to 2) and oyx_eq with one
+layer per cycle, because the product sizes are far beyond what routes in the
+memory of one machine. The units laid out so far:
+
+| Unit | RTL | Cells | Area | Utilization | Setup WC / BC | Hold WC / BC | Result |
+|---|---|---|---|---|---|---|---|
+| oyx_rsqrt | release (sources unchanged) | 20,627 | 2,709 um2 | 40.4% | +880 / +1,480 ps | +57.5 / +29.6 ps | routed, no DRC, pass |
+| oyx_fbuf | before the 32 x 46 macros | 8,541 | 2,962 um2 | 45.0% | +1,402 / +1,671 ps | +68.6 / +43.8 ps | routed, no DRC, pass |
+| oyx_dma | release | 15,255 | | | | hold -11.1 ps after repair | fails hold repair in CTS after two attempts |
+
+Each row was measured by `PNR_UNITS=<unit> make pnr`.
 
 ## Known issues
 
 Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
-- Two equal columns at small noise: the filter of the two layers is -9.1 dB
-  from floating point at the floored noise (make corners), because the
-  residual of the second column is only a few LSBs of the 24-bit word. MSE
-  and SINR are right, so the LLRs are scaled correctly.
-- A column whose norm is below the smallest scaling shift, at zero noise:
-  -14.5 dB on that layer (make corners), for the same reason.
-- The LLR weight has 8 fraction bits, so 256-QAM layers below about -10 dB
-  SINR get zero LLRs where floating point gives magnitudes up to 1.5 nats.
-- Register reads return most fields as they stood in the setup cycle of the
-  read, one cycle earlier than the specified start of the access phase
-  (CMPL_LEVEL and SOFT_RESET_ACTIVE already follow the rule). The tests
-  meet_perf_clear, meet_abort_start and meet_soft_reset_start fail on this
-  one-cycle disagreement. They are listed in dv/known_issues.txt, run in
-  every CI run and do not fail it.
-- The DMA does not use the kill signal yet, so a drained job still reads
-  its remaining H, noise and IQ items (never outside its own items) instead
-  of supplying them without data.
-- The demapper stalls its whole pipeline with one enable, which fans out to
-  about 3,400 flops and needs buffering in layout.
-- The descriptor queue is a 16 x 512 register file with a 512-flop window,
-  four times the bits of the 256 x 32 queue of the plan, so that the window
-  keeps its contents after a push.
-- The read credit bound and the write buffer level of the DMA are proved
-  only to depth 10 and 12 (make formal), too shallow to fill a buffer, so
-  they are smoke checks. The other proofs are unbounded.
-- make synth and make pnr are configured in syn/, but no synthesis or layout
-  figure of the whole block has been reported yet.
+- Layout is not complete, so the block is not yet released. oyx_aug,
+  oyx_filt, oyx_demap, oyx_job, oyx_regs and oyx_pack are not routed yet,
+  and oyx_fbuf must be laid out again with its new macros. oyx_qrd at two
+  lanes (58,349 cells) and oyx_eq at one layer per cycle (66,478 cells) are
+  still above the about 45,000 cells that route in the memory of one machine
+  (about 37,000 cells of oyx_qrd sit outside its lanes).
+- oyx_dma fails hold repair in CTS (RSZ-0060, buffer limit reached) at the
+  write data pins of its write buffer macros, with -11.1 ps of hold slack
+  left and HOLD_SLACK_MARGIN 0 (make pnr, two attempts).
+- make accuracy (d): 3 of 664,781 LLRs (256-QAM, 20 to 30 dB SINR) are output
+  as zero where the floating-point LLR is 1.0 to 1.4 units, because the 8
+  fraction bits of the equalized symbol give about 3 LLR units per LSB there.
+  It is listed in dv/known_issues.txt, and make accuracy fails above 3.
+- Dependent columns at small noise are limited by the 24-bit QR words: two
+  equal columns give an equalized symbol error of -9.1 dB and a column below
+  the smallest scaling shift at zero noise gives -14.5 dB on its layer (make
+  corners, which fails if either gets 0.5 dB worse). MSE, SINR and gain stay
+  right, so the LLRs of these layers are correctly scaled.
+- The reduced layout sizes (oyx_qrd Lanes, oyx_eq LayersPerCycle, oyx_demap
+  Layers) were checked by hand runs of the unit and top-level tests, not in
+  CI. They run the slot job in about 318,000 cycles and serve layout only.
+- The formal cover of a full 16-entry queue reservation is beyond the cover
+  depth since pushes are copied over 8 cycles. Simulation reaches it
+  (reg_overflow, limits_flush_soft_reset).
+- The 12 cover points listed as unreachable rest on bounds worked out from
+  the specified arithmetic (one by an exhaustive check of RECIP), not on a
+  proof. make coverage fails if one of them is ever hit.
+- The top-level read check accepts a read of any queued job's items, so it
+  cannot tell which job made a read. The model stand-in of the harness runs
+  one job at a time and cannot run the meet and kill tests.
+- Coverage is measured on the top-level tests only. The branches that are
+  not hit (1.0%) belong to the one-layer settings of oyx_eq and oyx_demap,
+  and one line is the default arm of a complete case in oyx_regs_desc.
