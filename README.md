@@ -156,9 +156,11 @@ the Lanes parameter at its default.
 | oyx_demap | 38,300 | 4,544 um2 | none | +445 ps |
 | oyx_pack | 13,493 | 1,754 um2 | none | +1,018 ps |
 
-The whole block was synthesized flat by make synth in 65 minutes with a
-peak of 2.2 GB. Its timing report had not finished when this table was
-written, so its cell count and slack are not given here.
+The whole block synthesized flat by make synth has 507,076 standard cells
+on 65,261 um2 and 33 register file macros on 6,375 um2, 71,637 um2 in all.
+Its worst setup slack at WC before placement is +158 ps (a demapper product
+into its LLR window register), and no endpoint fails, so TNS is 0. The run
+took 65 minutes with a peak of 2.2 GB.
 
 The synthesized netlist of the whole block leaves reset from unknown state
 with every control output known (make gl-reset, Icarus, 203 cycles). The
