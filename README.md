@@ -164,7 +164,9 @@ took 65 minutes with a peak of 2.2 GB.
 
 The synthesized netlist of the whole block leaves reset from unknown state
 with every control output known (make gl-reset, Icarus, 203 cycles). The
-top-level test on the netlist (make gl-test) has not been run to its end.
+top-level test on the netlist (make gl-test) has not been run to its end,
+because Verilator had not finished building the 507,076-cell netlist after
+30 minutes.
 
 The RAMs use 106,496 of the 124,160 bits placed in macros (make elab lists
 33 macros). The H and noise staging of oyx_aug needs 36 of its 64 rows,
@@ -181,7 +183,7 @@ memory of one machine. The units laid out so far:
 | Unit | RTL | Cells | Area | Utilization | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|---|
 | oyx_rsqrt | release (sources unchanged) | 20,627 | 2,709 um2 | 40.4% | +880 / +1,480 ps | +57.5 / +29.6 ps | routed, no DRC, pass |
-| oyx_fbuf | before the 32 x 46 macros | 8,541 | 2,962 um2 | 45.0% | +1,402 / +1,671 ps | +68.6 / +43.8 ps | routed, no DRC, pass |
+| oyx_fbuf | release | 8,058 | 2,323 um2 | 45.7% | +1,104 / +1,644 ps | +40.6 / +41.0 ps | routed, no DRC, pass |
 | oyx_dma | release | 15,255 | | | | hold -11.1 ps after repair | fails hold repair in CTS after two attempts |
 
 Each row was measured by `PNR_UNITS=<unit> make pnr`.
@@ -192,8 +194,8 @@ Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
 - Layout is not complete, so the block is not yet released. oyx_aug,
-  oyx_filt, oyx_demap, oyx_job, oyx_regs and oyx_pack are not routed yet,
-  and oyx_fbuf must be laid out again with its new macros. oyx_qrd at two
+  oyx_filt, oyx_demap, oyx_job, oyx_regs and oyx_pack are not routed yet.
+  oyx_qrd at two
   lanes (58,349 cells) and oyx_eq at one layer per cycle (66,478 cells) are
   still above the about 45,000 cells that route in the memory of one machine
   (about 37,000 cells of oyx_qrd sit outside its lanes).
