@@ -199,6 +199,8 @@ reason.
   lanes (58,349 cells) and oyx_eq at one layer per cycle (66,478 cells) are
   still above the about 45,000 cells that route in the memory of one machine
   (about 37,000 cells of oyx_qrd sit outside its lanes).
+- make gl-test has not passed yet: the Verilator build of the whole-block
+  netlist had not finished after 30 minutes. make gl-reset passes.
 - oyx_dma fails hold repair in CTS (RSZ-0060, buffer limit reached) at the
   write data pins of its write buffer macros, with -11.1 ps of hold slack
   left and HOLD_SLACK_MARGIN 0 (make pnr, two attempts).
