@@ -195,10 +195,10 @@ reason.
 
 - Layout is not complete, so the block is not yet released. oyx_aug,
   oyx_filt, oyx_demap, oyx_job, oyx_regs and oyx_pack are not routed yet.
-  oyx_qrd at two
-  lanes (58,349 cells) and oyx_eq at one layer per cycle (66,478 cells) are
-  still above the about 45,000 cells that route in the memory of one machine
-  (about 37,000 cells of oyx_qrd sit outside its lanes).
+  oyx_qrd at two lanes (58,349 cells) and oyx_eq at one layer per cycle
+  (66,478 cells) are still above the about 45,000 cells that route in the
+  memory of one machine (about 37,000 cells of oyx_qrd sit outside its
+  lanes).
 - make gl-test has not passed yet: the Verilator build of the whole-block
   netlist had not finished after 30 minutes. make gl-reset passes.
 - oyx_dma fails hold repair in CTS (RSZ-0060, buffer limit reached) at the
