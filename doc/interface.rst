@@ -73,6 +73,11 @@ same fields as the write address channel, and rid, rdata, rresp, rlast,
 rvalid and rready. All names are prefixed with m_axi\_ and suffixed with _o
 or _i.
 
+oyx_top has two parameters, EqLayersPerCycle and DemapLayers. The released
+block keeps both at their default of 2, and the value 1 serves only a layout
+at reduced size (microarchitecture document, section Reduced equalizer for
+layout).
+
 Reset
 ~~~~~
 
@@ -125,15 +130,19 @@ AXI protocol
 
 The master issues INCR bursts of 32-byte beats (awsize and arsize 5) with
 awcache and arcache 4'b0011, awprot and arprot 0, awlock and arlock 0 and
-awqos and arqos 0. No burst crosses a 4 KB boundary. At most 8 read bursts
-and 8 write bursts are outstanding. Read bursts for H and noise use ARID 0,
-read bursts for IQ use ARID 1, and every write uses AWID 0. rready_o and
-bready_o are driven by flops that leave reset low and are high from the second
-cycle after the internal reset ends, before any request can have been issued.
-The burst attribute outputs (ID, size, burst type, cache, protection, lock
-and QoS) are constants, and every other AXI output is driven from a flop. W beats follow their
-AW in order, and a write burst is issued only when all of its data is ready,
-so W never stalls in the middle of a burst on the block's side.
+awqos and arqos 0. Every burst starts at a multiple of 32 bytes, and no
+burst crosses a 4 KB boundary. At most 8 read bursts and 8 write bursts are
+outstanding, where a burst counts from its first cycle on the address channel
+to its last R beat or its B response. Read bursts for H and noise use ARID 0,
+read bursts for IQ use ARID 1, and every write uses AWID 0. The R beats of
+the two IDs can arrive interleaved in any order. rready_o and bready_o are
+driven by flops that leave reset low, go high in the second cycle after the
+internal reset ends, before any request can have been issued, and stay high.
+AWID and the size, burst type, cache, protection, lock and QoS outputs are
+constants, and every other AXI output, ARID included, is driven from a flop.
+W beats follow their AW in order, and a write burst is issued only when all
+of its data is ready, so W never stalls in the middle of a burst on the
+block's side.
 
 Register map
 ------------
@@ -253,7 +262,9 @@ CTRL
      - Clear the three performance counters
 
 Bits 1 to 4 read as zero. Writing 0 to them has no effect. Bits 31:5 are
-reserved, read as zero and ignore writes.
+reserved, read as zero and ignore writes. Every write to CTRL also writes
+ENABLE from bit 0, so keep bit 0 set in a command write if the queue is to
+keep running.
 
 STATUS
 ~~~~~~
@@ -281,12 +292,11 @@ STATUS
      - Records posted and not yet popped (0 to 16)
 
 ENTRIES holds, in bits 4:0, the number of descriptors pushed whose record has
-not been popped. It is the sum of DESC_LEVEL, JOBS_ACTIVE and CMPL_LEVEL
-apart from the cycles in which a descriptor passes from the queue to the job
-side. A descriptor counts in JOBS_ACTIVE, or in DESC_LEVEL if it never
-started, up to and including the cycle in which its record is posted, and
-in CMPL_LEVEL from the next cycle. An invalid or flushed descriptor stays in
-the queue, and counts in DESC_LEVEL, until every earlier record has been
+not been popped. In every cycle it equals the sum of DESC_LEVEL, JOBS_ACTIVE
+and CMPL_LEVEL. A descriptor counts in JOBS_ACTIVE, or in DESC_LEVEL if it
+never started, up to and including the cycle in which its record is posted,
+and in CMPL_LEVEL from the next cycle. An invalid or flushed descriptor stays
+in the queue, and counts in DESC_LEVEL, until every earlier record has been
 posted, so descriptors behind it start only after that.
 
 IRQ_STATUS and IRQ_ENABLE
@@ -335,16 +345,16 @@ then write any value to DESC_PUSH, which copies the whole window into the
 queue. The window keeps its contents after a push, so for a descriptor that
 differs from the previous one in a few words you only write those words.
 
-The copy takes the 8 cycles that follow the access phase of the push and
-takes two words per cycle, DESC0 and DESC1 in the first cycle and DESC14 and
-DESC15 in the eighth. A write to DESCn completes no earlier than the cycle
-that copies DESCn, and the next push completes no earlier than the eighth
-cycle. Until then apb_pready_o is held low in the access phase of that
-transfer. A write that completes in the cycle that copies its word does not
-change the descriptor being pushed. A push issued right after the previous one gets 6 wait states,
-which is the most that any transfer gets. If you write DESC0 to DESC15 in
-order after a push, no write waits. A transfer refused with PSLVERR and a
-window write ignored because the queue is full never wait.
+The copy takes the 8 cycles that follow the access phase of the push and takes
+two words per cycle, DESC0 and DESC1 in the first cycle and DESC14 and DESC15
+in the eighth. A write to DESCn completes no earlier than the cycle that
+copies DESCn, and the next push completes no earlier than the eighth cycle.
+Until then apb_pready_o is held low in the access phase of that transfer. A
+write that completes in the cycle that copies its word does not change the
+descriptor being pushed. A push issued right after the previous one gets 6
+wait states, which is the most that any transfer gets. If you write DESC0 to
+DESC15 in order after a push, no write waits. A transfer refused with PSLVERR
+and a window write ignored because the queue is full never wait.
 
 .. list-table::
    :header-rows: 1
@@ -449,8 +459,8 @@ window write ignored because the queue is full never wait.
 Bits not listed are reserved and ignored. A descriptor that breaks any rule
 in the table is invalid. Every alignment rule is checked, including
 H_OCC_STRIDE with one occasion. An invalid descriptor touches no memory and
-completes, in order, with status INVALID_DESCRIPTOR. Its record carries the
-tag and zero in every other field. Address arithmetic wraps modulo 2^32.
+completes, in order, with status INVALID_DESCRIPTOR. Address arithmetic wraps
+modulo 2^32.
 
 The job covers PRBs PRB_START to PRB_START + PRB_COUNT - 1. Data symbol s
 (0 to S-1) uses the filter of occasion 0 when s is below SPLIT, and of
@@ -467,10 +477,13 @@ IRQ_STATUS.OVERFLOW and writes nothing.
 
 While CTRL.ENABLE is set, the block starts queued descriptors in push order.
 Up to four jobs are started at once, and a job of one shape can be in flight
-behind a job of another shape without draining. Completion records are
-posted strictly in push order, whatever the order in which the jobs finish.
-A record is posted only when every LLR and SINR byte of the job has been
-written and every write of the job has been answered.
+behind a job of another shape without draining. Clearing ENABLE stops the
+queue after at most one more descriptor, because a descriptor that already
+waits for a free job slot, or for the records ahead of it, is still taken.
+Completion records are posted strictly in push order, whatever the order in
+which the jobs finish. A record is posted only when every LLR and SINR byte
+of the job has been written, every write of the job has been answered and
+every read burst of the job has returned its last beat.
 
 Memory layout
 -------------
@@ -509,13 +522,16 @@ ignored. Each LLR is one signed byte. Within an LLR block, the byte order is
 RE-major, then layer, then bit, with bit b numbered as in TS 38.211 section
 5.1 (b(0) first). Two neighbouring LLR blocks can share a 32-byte beat. They
 are written by separate bursts with disjoint byte strobes, so their order is
-free. The block writes only the bytes of its LLR blocks and SINR reports; no
-other byte of memory is written.
+free. The write strobes select only the bytes of LLR blocks and SINR reports,
+and no other byte of memory is written.
 
-The H, noise and IQ items that a job reads are fixed by the descriptor. The
-order of the reads and the grouping of writes into bursts are free, and a
-testbench checks memory contents, not bursts. A killed job may leave any
-value in the LLR and SINR bytes of its own job and writes nothing elsewhere.
+The H, noise and IQ items that a job reads are fixed by the descriptor. Reads
+are made in whole 32-byte beats, so the block also reads the rest of the last
+beat of an H or IQ item (an IQ item of M = 1 is 48 bytes and is read as 64)
+and the whole beat that holds a noise word. The order of the reads and the
+grouping of writes into bursts are free, and a testbench checks memory
+contents, not bursts. A killed job may leave any value in the LLR and SINR
+bytes of its own job and writes nothing elsewhere.
 
 Completion records
 ------------------
@@ -538,7 +554,8 @@ completion queue is empty.
      - STATUS
    * - 1
      - 31:0
-     - FAIL_ADDR, the address of the first failing burst, else 0
+     - FAIL_ADDR, araddr or awaddr of the burst whose error killed the job,
+       else 0
    * - 2
      - 31:0
      - RE_COUNT, data REs equalized (PRB_COUNT x 12 x S for an OK job)
@@ -553,15 +570,16 @@ completion queue is empty.
      - FLOORED_COUNT, tasks whose noise variance was raised to the floor
    * - 5
      - 31:0
-     - CYCLES, from the cycle the job started to the cycle its record was posted
+     - CYCLES, the number of cycles in which the job counted in JOBS_ACTIVE
    * - 6, 7
      - 
      - reserved, zero
 
 A task is one PRB and occasion of a job. SAT_COUNT, SINGULAR_COUNT and
 FLOORED_COUNT follow the definitions of the microarchitecture document,
-section Arithmetic. For a record whose status is not OK, words 2 to 5 are
-undefined. Reserved bits read as zero.
+section Arithmetic. An INVALID_DESCRIPTOR or FLUSHED record carries the tag
+and zero in every other field. For a job killed by an AXI error, ABORT or
+SOFT_RESET, words 2 to 5 are undefined. Reserved bits read as zero.
 
 .. list-table::
    :header-rows: 1
@@ -606,21 +624,22 @@ completes in order with its status. Other jobs in flight are not affected by
 an AXI error of one job.
 
 A killed job can still read and write memory, but only its own items. The
-reads already requested for the job are all made in full, and to keep the H
-and IQ streams of the job aligned, the block can also request the H and
-noise items of the PRBs whose IQ it had already requested. Every LLR block
-and SINR report of the job that has been formed is written in full, with the
-strobes of its own bytes, at its address in the job's LLR and SINR layout.
-This includes blocks whose bursts had not been issued when the job was
+reads already requested for the job are all made in full. To keep the H and IQ
+streams of the job aligned, each stream can go on up to the PRB that the other
+had reached, so the block can also request the H and noise items of PRBs whose
+IQ it had requested, and the IQ items of PRBs whose H it had requested. Every
+LLR block and SINR report of the job that has been formed is written in full,
+with the strobes of its own bytes, at its address in the job's LLR and SINR
+layout. This includes blocks whose bursts had not been issued when the job was
 killed, so no write of a killed job is dropped or cut. No read or write of a
-killed job reaches an address outside the job's own H, noise, IQ, LLR and
-SINR items.
+killed job reaches an address outside the job's own H, noise, IQ, LLR and SINR
+items.
 
 CTRL.ABORT kills every started job whose record has not been posted by the
 end of the cycle of the write, including a job that has started but has no
 work in flight yet. Queued descriptors then start normally. CTRL.FLUSH
 completes every queued, unstarted descriptor with FLUSHED, in push order
-behind the started jobs.
+behind the started jobs, whether ENABLE is set or not.
 
 CTRL.SOFT_RESET kills every started job with status SOFT_RESET, flushes the
 queue as FLUSH does, and sets STATUS.SOFT_RESET_ACTIVE. While it is set,
@@ -638,9 +657,9 @@ Requests that meet
    * - Requests in one cycle
      - Outcome
    * - DESC_PUSH and the start of a queued job
-     - Both take effect; the push is judged on ENTRIES before the cycle
+     - Both take effect, and the push is judged on ENTRIES before the cycle
    * - CMPL_POP and a record being posted
-     - The pop removes the oldest record present before the cycle; with an
+     - The pop removes the oldest record present before the cycle. With an
        empty queue it fails with PSLVERR and the new record stays
    * - Write 1 to an IRQ_STATUS bit and an event setting it
      - The bit stays set
@@ -648,14 +667,19 @@ Requests that meet
      - The job posted in that cycle keeps its status
    * - ABORT or SOFT_RESET and the start of a queued job
      - The job starts and is killed, with status ABORTED or SOFT_RESET
-   * - ABORT and an AXI error of one job
+   * - FLUSH and the start of a queued job
+     - The job starts and runs normally
+   * - ABORT or SOFT_RESET and an AXI error of one job
      - The AXI error status is reported
    * - PERF_CLEAR and a counter increment
      - The counter reads zero afterwards
    * - Two LLR blocks sharing a beat
-     - Written by separate bursts with disjoint strobes; the order is free
-   * - DESC window write while the queue holds 16 descriptors
-     - The write is ignored and the following push is refused
+     - Written by separate bursts with disjoint strobes, in either order
+   * - DESC window write with DESC_LEVEL at 16 in its setup cycle
+     - The write is ignored, without PSLVERR or wait state, unless a FLUSHED
+       or INVALID_DESCRIPTOR record is posted in that cycle
+   * - A read and a write of jobs in flight to the same bytes
+     - Not ordered, so the read can return the old or the new bytes
    * - DESC window write or DESC_PUSH while the previous push is copied
      - The transfer waits until the copy has taken the word it writes, or
        the whole window for a push
