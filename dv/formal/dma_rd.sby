@@ -1,7 +1,4 @@
-# Outstanding read bursts and destination credits of oyx_dma_rd, with 3 H and 5 IQ credits
-#
-# outstanding, idle and credits are unbounded proofs by k-induction at k = 1. cover reaches eight
-# bursts outstanding, and both buffers filled and drained, within 24 cycles.
+# Read bursts and credits of oyx_dma_rd
 
 [tasks]
 outstanding

@@ -1,7 +1,4 @@
-# Outstanding write bursts and the write buffer of oyx_dma_wr, with a 4-beat buffer
-#
-# outstanding, idle and buffer are unbounded proofs by k-induction at k = 1. cover reaches eight
-# bursts outstanding and a full buffer that drains to empty, within 24 cycles.
+# Write bursts and the write buffer of oyx_dma_wr
 
 [tasks]
 outstanding

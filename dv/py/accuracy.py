@@ -1,10 +1,5 @@
 #!/usr/bin/env python3
-"""Bit-exact model against floating point: symbol error, LLR signs and SINR.
-
-Constellations and bit order come from py3gpp nrSymbolModulate. py3gpp
-nrSymbolDemodulate (soft) cross-checks the signs of the float max-log
-demapper for QPSK and 16QAM, the orders it supports.
-"""
+"""Model accuracy against floating point."""
 
 import argparse
 import os
@@ -74,7 +69,11 @@ def check_constellations():
 
 
 def check_py3gpp_soft(task, x_ref, llr_ref):
-    """Signs of py3gpp soft demodulation against the float max-log reference."""
+    """Signs of py3gpp soft demodulation against the float max-log reference.
+
+    py3gpp nrSymbolDemodulate gives soft values for QPSK and 16QAM only, so the
+    other orders are not cross-checked here.
+    """
     qm = task["qm"]
     if qm not in (2, 4):
         return 0, 0
