@@ -233,7 +233,7 @@ def main():
         misses.append("(b) LLR signs")
     print(f"    py3gpp nrSymbolDemodulate soft signs against the float max-log: "
           f"{soft_misses} of {soft_used} QPSK and 16QAM bits differ (target 0)")
-    if soft_misses:
+    if soft_misses or not soft_used:
         misses.append("py3gpp soft demodulation")
 
     # Figure (c)
