@@ -65,8 +65,11 @@ def study(label, tasks):
     print(f"{'quantity':<8} {'min':>18} {'max':>18} {'min |nonzero|':>14} {'sbits':>5} {'limit':>6}  format")
     overflow = []
     for name, width, text in FORMATS:
+        # A bounded quantity that no task reached is unchecked, so it fails
         if name not in table:
             print(f"{name:<8} {'not seen':>18}")
+            if width:
+                overflow.append(f"{name} (not seen)")
             continue
         low, high, smallest, _ = table[name]
         used = bits_signed(low, high)
@@ -109,7 +112,8 @@ def main():
     outside += study("SNR 0 to 30 dB, received rms 16",
                      task_set(args.seed + 2, (0, 30), 1 / 256, args.per_shape))
     if outside:
-        print("ranges: quantities outside their format at SNR 0 to 30 dB: " + ", ".join(outside))
+        print("ranges: quantities outside their format or not seen at SNR 0 to 30 dB: "
+              + ", ".join(outside))
         return 1
     print("ranges: every bounded quantity within its format at SNR 0 to 30 dB")
     return 0
