@@ -363,10 +363,11 @@ def run_one(row):
     status = shell(test, target, log, TEST_TIMEOUT)
     if status is None:
         return "timeout", log
-    passed = status == 0 and re.search(r"^(PASS |\w+: PASS)", log.read_text(), re.M)
-    if not passed:
+    if status != 0:
         shutil.rmtree(target)
-    return ("survived" if passed else "killed"), log
+        return "killed", log
+    passed = re.search(r"^(PASS |\w+: PASS)", log.read_text(), re.M)
+    return ("survived" if passed else "no verdict"), log
 
 
 def timed(row):
@@ -421,7 +422,7 @@ def run(args):
     rows.sort(key=lambda r: (not r.get("waiver", "").startswith("equivalent"),
                              kind_of(r["test"]) != "tb", int(r["id"])))
     counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "not built": 0,
-              "gone": 0, "timeout": 0}
+              "gone": 0, "timeout": 0, "no verdict": 0}
     with concurrent.futures.ThreadPoolExecutor(PARALLEL) as pool:
         jobs = {pool.submit(timed, row): row for row in rows}
         for job in concurrent.futures.as_completed(jobs):
