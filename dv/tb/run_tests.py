@@ -60,19 +60,25 @@ def main():
             result = subprocess.run(command, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
                                     timeout=options.timeout, check=False)
             output = result.stdout.decode(errors="replace")
+            status = result.returncode
         except subprocess.TimeoutExpired as error:
             output = (error.stdout or b"").decode(errors="replace")
             output += f"\nFAIL {name}: timed out after {options.timeout} s\n"
+            status = None
         with open(log_path, "w", encoding="utf-8") as handle:
             handle.write(output)
         verdicts = [line for line in output.splitlines() if line.startswith(("PASS ", "FAIL "))]
         verdict = verdicts[-1] if verdicts else f"FAIL {name}: no verdict, log {log_path}"
         seconds = time.time() - start
+        # Take the verdict only with the exit status that goes with it, so that a crash,
+        # a time-out or an unknown test name is never counted as a pass or a catch
+        if status not in (0, 1, None):
+            verdict = f"FAIL {name}: exit status {status}, log {log_path}"
         if options.expect_fail:
-            ok = verdict.startswith("FAIL ") and "no verdict" not in verdict
+            ok = verdict.startswith("FAIL ") and status == 1
             shown = f"caught: {verdict}" if ok else f"NOT CAUGHT: {verdict}"
         else:
-            ok = verdict.startswith("PASS ")
+            ok = verdict.startswith("PASS ") and status == 0
             shown = verdict
         print(f"    {shown[:200]} ({seconds:.1f} s)", flush=True)
         if ok:
