@@ -15,41 +15,10 @@ std::vector<TestCase>& test_registry() {
 
 namespace {
 
-constexpr uint64_t kJobTimeout = 400000;
-
-JobSpec shape(int m, int n, int qm, int s, int prb_start, int prb_count, int split = 0) {
-  JobSpec spec;
-  spec.m = m;
-  spec.n = n;
-  spec.qm = qm;
-  spec.s = s;
-  spec.two_occ = split > 0;
-  spec.split = split;
-  spec.prb_start = prb_start;
-  spec.prb_count = prb_count;
-  return spec;
-}
-
-// Place, submit and check a list of jobs back to back, keeping the queue topped up
-void run_jobs(Env& env, std::vector<JobSpec> specs, const std::string& what) {
-  env.write(kRegCtrl, kCtrlEnable);
-  for (JobSpec& spec : specs) {
-    if (spec.h_base == 0) {
-      place(spec, env.next_window(), env.rng);
-    }
-    while (env.pending() >= kQueueEntries - 1) {
-      env.poll();
-    }
-    const int job = env.add_job(spec);
-    env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
-    env.push(job);
-  }
-  env.wait_all(kJobTimeout * specs.size(), what);
-  env.report_decode();
-}
+constexpr uint64_t kJobTimeout = kScenarioJobTimeout;
 
 void run_job(Env& env, const JobSpec& spec, const std::string& what) {
-  run_jobs(env, {spec}, what);
+  run_job_list(env, {spec}, what);
 }
 
 void expect_irq(Env& env, int level, int cycles, const std::string& what) {
@@ -86,7 +55,7 @@ void check_reset_values(Env& env, const std::string& when) {
 
 // A small valid job for register tests
 JobSpec tiny_job(Env& env, bool irq) {
-  JobSpec spec = shape(2, 2, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
+  JobSpec spec = job_shape(2, 2, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
   spec.irq = irq;
   place(spec, env.next_window(), env.rng);
   return spec;
@@ -94,7 +63,7 @@ JobSpec tiny_job(Env& env, bool irq) {
 
 // An invalid job: PRB_COUNT of zero
 JobSpec invalid_job(Env& env) {
-  JobSpec spec = shape(2, 2, 2, 1, 0, 0);
+  JobSpec spec = job_shape(2, 2, 2, 1, 0, 0);
   place(spec, env.next_window(), env.rng);
   return spec;
 }
@@ -221,7 +190,8 @@ TB_TEST(reg_overflow, 2000000) {
   env.log.info("filling the queue with 16 descriptors while disabled");
   std::vector<int> queued;
   for (int entry = 0; entry < kQueueEntries; ++entry) {
-    JobSpec spec = shape(entry % 2 ? 1 : 2, 1, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
+    JobSpec spec =
+        job_shape(entry % 2 ? 1 : 2, 1, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
     place(spec, env.next_window(), env.rng);
     const int job = env.add_job(spec);
     env.push(job);
@@ -411,17 +381,17 @@ TB_TEST(status_levels, 2000000) {
     if (count % 3 == 1) {
       specs.push_back(invalid_job(env));
     } else {
-      JobSpec spec = shape(2, 2, 2, 2, static_cast<int>(env.rng.below(kNumPrb - 3)), 3);
+      JobSpec spec = job_shape(2, 2, 2, 2, static_cast<int>(env.rng.below(kNumPrb - 3)), 3);
       place(spec, env.next_window(), env.rng);
       specs.push_back(spec);
     }
   }
-  run_jobs(env, specs, "status levels");
+  run_job_list(env, specs, "status levels");
 }
 
 TB_TEST(reg_perf_counters, 600000) {
   env.log.info("running a job and reading the counters");
-  JobSpec spec = shape(2, 2, 4, 12, 40, 6);
+  JobSpec spec = job_shape(2, 2, 4, 12, 40, 6);
   run_job(env, spec, "perf job");
   const uint32_t cycles = env.read(kRegPerfCycles);
   const uint32_t qr = env.read(kRegPerfQrBusy);
@@ -466,7 +436,7 @@ TB_TEST(reg_partial_strobe, 2000000) {
                       "states, expected PSLVERR and none",
                       slverr ? 1 : 0, env.apb.waited()));
   }
-  JobSpec spec = shape(2, 2, 4, 2, static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
+  JobSpec spec = job_shape(2, 2, 4, 2, static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
   place(spec, env.next_window(), env.rng);
   const int held = env.add_job(spec);
   write_window(env, held);
@@ -534,7 +504,7 @@ TB_TEST(reg_push_back_to_back, 4000000) {
 
   // Push the first job, then write and push the second with no idle cycle between transfers
   for (const auto& round : rounds) {
-    JobSpec first = shape(2, 2, 2, 1, 0, 1);
+    JobSpec first = job_shape(2, 2, 2, 1, 0, 1);
     random_shape(first, env.rng, shapes);
     first.prb_start = static_cast<int>(env.rng.below(kNumPrb - 2));
     first.prb_count = 2;
@@ -620,25 +590,25 @@ TB_TEST(reg_push_back_to_back, 4000000) {
 // Jobs at 2x2 and small shapes
 
 TB_TEST(job_2x2_qpsk_start, 1000000) {
-  JobSpec spec = shape(2, 2, 2, 14, 0, 6);
+  JobSpec spec = job_shape(2, 2, 2, 14, 0, 6);
   spec.snr_db = 25;
   run_job(env, spec, "2x2 QPSK at the start");
 }
 
 TB_TEST(job_2x2_16qam_middle, 1000000) {
-  JobSpec spec = shape(2, 2, 4, 12, 120, 8, 6);
+  JobSpec spec = job_shape(2, 2, 4, 12, 120, 8, 6);
   spec.snr_db = 22;
   run_job(env, spec, "2x2 16-QAM in the middle");
 }
 
 TB_TEST(job_2x2_64qam_end, 1000000) {
-  JobSpec spec = shape(2, 2, 6, 1, 262, 11);
+  JobSpec spec = job_shape(2, 2, 6, 1, 262, 11);
   spec.snr_db = 28;
   run_job(env, spec, "2x2 64-QAM at the end");
 }
 
 TB_TEST(job_2x2_256qam_two_occ, 1000000) {
-  JobSpec spec = shape(2, 2, 8, 14, 200, 5, 3);
+  JobSpec spec = job_shape(2, 2, 8, 14, 200, 5, 3);
   spec.snr_db = 30;
   run_job(env, spec, "2x2 256-QAM with two occasions");
 }
@@ -646,20 +616,20 @@ TB_TEST(job_2x2_256qam_two_occ, 1000000) {
 TB_TEST(job_2x2_odd_tasks, 2000000) {
   std::vector<JobSpec> specs;
   for (const int count : {1, 3, 7}) {
-    JobSpec spec = shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)),
-                         env.rng.pick(std::vector<int>{1, 12, 14}),
-                         static_cast<int>(env.rng.below(kNumPrb - count + 1)), count);
+    JobSpec spec = job_shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)),
+                             env.rng.pick(std::vector<int>{1, 12, 14}),
+                             static_cast<int>(env.rng.below(kNumPrb - count + 1)), count);
     spec.snr_db = static_cast<double>(env.rng.range(5, 30));
     specs.push_back(spec);
   }
-  JobSpec last = shape(2, 1, 4, 12, kNumPrb - 5, 5);
+  JobSpec last = job_shape(2, 1, 4, 12, kNumPrb - 5, 5);
   specs.push_back(last);
-  run_jobs(env, specs, "odd task counts");
+  run_job_list(env, specs, "odd task counts");
 }
 
 TB_TEST(job_short_record, 600000) {
   env.log.info("one-PRB job with S = 1; memory is checked when irq_o rises");
-  JobSpec spec = shape(2, 2, 4, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
+  JobSpec spec = job_shape(2, 2, 4, 1, static_cast<int>(env.rng.below(kNumPrb)), 1);
   spec.irq = true;
   place(spec, env.next_window(), env.rng);
   env.write(kRegIrqEnable, kIrqDone);
@@ -685,7 +655,7 @@ TB_TEST(job_short_record, 600000) {
 
 TB_TEST(job_sinr_layout, 2000000) {
   env.log.info("two jobs share one slot buffer, so blocks at their border share beats");
-  JobSpec first = shape(2, 2, 2, 12, 100, 9, 4);
+  JobSpec first = job_shape(2, 2, 2, 12, 100, 9, 4);
   place(first, env.next_window(), env.rng, LlrLayout::kPackedPrbMajor);
   first.sinr_prb_stride = 32;
   JobSpec second = first;
@@ -693,10 +663,10 @@ TB_TEST(job_sinr_layout, 2000000) {
   second.prb_count = 4;
   second.qm = 2;
   second.snr_db = 12;
-  JobSpec third = shape(2, 1, 2, 5, 30, 3, 2);
+  JobSpec third = job_shape(2, 1, 2, 5, 30, 3, 2);
   place(third, env.next_window(), env.rng, LlrLayout::kPackedSymbolMajor);
   third.sinr_prb_stride = 32;
-  run_jobs(env, {first, second, third}, "shared slot buffer");
+  run_job_list(env, {first, second, third}, "shared slot buffer");
 }
 
 TB_TEST(job_2x2_random, 4000000) {
@@ -708,22 +678,24 @@ TB_TEST(job_2x2_random, 4000000) {
     spec.prb_start = static_cast<int>(env.rng.below(kNumPrb - spec.prb_count + 1));
     specs.push_back(spec);
   }
-  run_jobs(env, specs, "random 2x2 jobs");
+  run_job_list(env, specs, "random 2x2 jobs");
 }
 
 TB_TEST(b2b_2x2_then_1x1, 2000000) {
-  run_jobs(env, {shape(2, 2, 4, 12, 10, 4, 5), shape(1, 1, 2, 14, 11, 3)}, "2x2 then 1x1");
+  run_job_list(env, {job_shape(2, 2, 4, 12, 10, 4, 5), job_shape(1, 1, 2, 14, 11, 3)},
+               "2x2 then 1x1");
 }
 
 TB_TEST(b2b_4x2_then_2x2, 2000000) {
-  run_jobs(env, {shape(4, 2, 6, 12, 50, 5), shape(2, 2, 2, 14, 55, 4, 7)}, "4x2 then 2x2");
+  run_job_list(env, {job_shape(4, 2, 6, 12, 50, 5), job_shape(2, 2, 2, 14, 55, 4, 7)},
+               "4x2 then 2x2");
 }
 
 TB_TEST(b2b_one_prb_layer_change, 2000000) {
-  run_jobs(env,
-           {shape(2, 2, 4, 1, 7, 1), shape(2, 1, 4, 1, 8, 1), shape(2, 2, 8, 2, 9, 1, 1),
-            shape(1, 1, 2, 1, 272, 1)},
-           "one-PRB jobs with layer changes");
+  run_job_list(env,
+               {job_shape(2, 2, 4, 1, 7, 1), job_shape(2, 1, 4, 1, 8, 1),
+                job_shape(2, 2, 8, 2, 9, 1, 1), job_shape(1, 1, 2, 1, 272, 1)},
+               "one-PRB jobs with layer changes");
 }
 
 TB_TEST(invalid_each_rule, 4000000) {
@@ -770,7 +742,7 @@ TB_TEST(invalid_each_rule, 4000000) {
   };
 
   auto make_invalid = [&](const Case& rule) {
-    JobSpec spec = shape(2, 2, 2, 2, 10, 2);
+    JobSpec spec = job_shape(2, 2, 2, 2, 10, 2);
     place(spec, env.next_window(), env.rng);
     rule.apply(spec);
     const int job = env.add_job(spec, false);
@@ -800,8 +772,8 @@ TB_TEST(invalid_each_rule, 4000000) {
   env.log.info("invalid descriptors between valid jobs complete in order");
   std::vector<int> order;
   for (size_t index = 0; index < cases.size(); index += 5) {
-    JobSpec valid = shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)), 3,
-                          static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
+    JobSpec valid = job_shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)), 3,
+                              static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
     place(valid, env.next_window(), env.rng);
     if (index == 0) {
       env.log.info("first valid job has every reserved bit set");
@@ -818,7 +790,8 @@ TB_TEST(invalid_each_rule, 4000000) {
   env.wait_all(kJobTimeout * 8, "mixed valid and invalid descriptors");
 
   env.log.info("edge cases that are valid");
-  run_jobs(env, {shape(1, 1, 2, 1, 0, kNumPrb), shape(2, 2, 2, 14, 272, 1, 13)}, "valid edges");
+  run_job_list(env, {job_shape(1, 1, 2, 1, 0, kNumPrb), job_shape(2, 2, 2, 14, 272, 1, 13)},
+               "valid edges");
 }
 
 // Channels that stress scaling and the noise floor
@@ -838,7 +811,8 @@ TB_TEST(corner_channels, 4000000) {
   std::vector<JobSpec> specs;
   for (const Corner& corner : corners) {
     for (const auto& dims : std::vector<std::pair<int, int>>{{2, 2}, {4, 4}}) {
-      JobSpec spec = shape(dims.first, dims.second, 4, 2, static_cast<int>(env.rng.below(270)), 3);
+      JobSpec spec =
+          job_shape(dims.first, dims.second, 4, 2, static_cast<int>(env.rng.below(270)), 3);
       spec.channel = corner.channel;
       spec.zero_noise = corner.zero_noise;
       spec.snr_db = corner.snr_db;
@@ -846,25 +820,25 @@ TB_TEST(corner_channels, 4000000) {
       specs.push_back(spec);
     }
   }
-  run_jobs(env, specs, "corner channels");
+  run_job_list(env, specs, "corner channels");
 }
 
 // Larger shapes
 
 TB_TEST(job_8x8_256qam, 4000000) {
-  JobSpec spec = shape(8, 8, 8, 12, 60, 6, 6);
+  JobSpec spec = job_shape(8, 8, 8, 12, 60, 6, 6);
   spec.snr_db = 30;
   run_job(env, spec, "8x8 256-QAM");
 }
 
 TB_TEST(job_4x4_64qam, 4000000) {
-  JobSpec spec = shape(4, 4, 6, 14, 150, 7);
+  JobSpec spec = job_shape(4, 4, 6, 14, 150, 7);
   spec.snr_db = 25;
   run_job(env, spec, "4x4 64-QAM");
 }
 
 TB_TEST(job_3x3_16qam, 4000000) {
-  JobSpec spec = shape(3, 3, 4, 12, 269, 4, 9);
+  JobSpec spec = job_shape(3, 3, 4, 12, 269, 4, 9);
   spec.snr_db = 20;
   spec.channel = Channel::kCorrelated;
   run_job(env, spec, "3x3 16-QAM");
@@ -895,14 +869,14 @@ TB_TEST(mix_shapes, 20000000) {
   for (size_t index = specs.size() - 1; index > 0; --index) {
     std::swap(specs[index], specs[env.rng.below(index + 1)]);
   }
-  run_jobs(env, specs, "random shape mix");
+  run_job_list(env, specs, "random shape mix");
 }
 
 // Slot job under the acceptance profile
 
 TB_TEST(perf_slot, 1000000) {
   env.axi.profile = acceptance_profile();
-  JobSpec spec = shape(8, 8, 8, 12, 0, kNumPrb, 6);
+  JobSpec spec = job_shape(8, 8, 8, 12, 0, kNumPrb, 6);
   spec.snr_db = 25;
   env.log.info("slot job: 273 PRBs, 8x8, 256-QAM, S = 12, two occasions");
   env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
@@ -934,7 +908,7 @@ enum class ErrorSite { kH, kNoise, kIq, kLlr, kSinr };
 // another shape in flight behind it that must stay bit-exact
 void run_error_case(Env& env, ErrorSite site, uint8_t resp) {
   env.write(kRegCtrl, kCtrlEnable);
-  JobSpec victim = shape(2, 2, 4, 14, 30, 24, 7);
+  JobSpec victim = job_shape(2, 2, 4, 14, 30, 24, 7);
   place(victim, env.next_window(), env.rng);
   const uint32_t prb = static_cast<uint32_t>(victim.prb_start + 9 + env.rng.below(6));
   const uint32_t sym = static_cast<uint32_t>(env.rng.below(14));
@@ -965,7 +939,7 @@ void run_error_case(Env& env, ErrorSite site, uint8_t resp) {
 
   const int first = env.add_job(victim);
   env.expect_killed(first, read ? oyx::kStatusAxiReadError : oyx::kStatusAxiWriteError);
-  JobSpec behind = shape(4, 2, 6, 12, 100, 5, 4);
+  JobSpec behind = job_shape(4, 2, 6, 12, 100, 5, 4);
   place(behind, env.next_window(), env.rng);
   const int second = env.add_job(behind);
   env.push(first);
@@ -974,13 +948,13 @@ void run_error_case(Env& env, ErrorSite site, uint8_t resp) {
   env.axi.clear_errors();
 
   env.log.info("running a clean job after the error");
-  run_job(env, shape(2, 2, 2, 12, 30, 6), "job after the error");
+  run_job(env, job_shape(2, 2, 2, 12, 30, 6), "job after the error");
 }
 
 // Start a long job and wait for its first LLR writes
 int start_long_job(Env& env) {
   env.write(kRegCtrl, kCtrlEnable);
-  JobSpec spec = shape(2, 2, 4, 14, 60, 40);
+  JobSpec spec = job_shape(2, 2, 4, 14, 60, 40);
   place(spec, env.next_window(), env.rng);
   const int job = env.add_job(spec);
   env.push(job);
@@ -1011,7 +985,7 @@ TB_TEST(abort_mid_job, 4000000) {
   const int victim = start_long_job(env);
   env.log.info("disabling, queueing a second job and aborting");
   env.write(kRegCtrl, 0);
-  JobSpec next = shape(2, 1, 8, 12, 3, 4, 6);
+  JobSpec next = job_shape(2, 1, 8, 12, 3, 4, 6);
   place(next, env.next_window(), env.rng);
   const int queued = env.add_job(next);
   env.push(queued);
@@ -1034,7 +1008,7 @@ TB_TEST(abort_enabled, 4000000) {
   env.expect_killed(victim, oyx::kStatusAborted);
   env.wait_all(kJobTimeout, "aborted job");
   env.log.info("running a job after the abort");
-  run_job(env, shape(3, 2, 4, 12, 7, 4, 3), "job after the abort");
+  run_job(env, job_shape(3, 2, 4, 12, 7, 4, 3), "job after the abort");
 }
 
 TB_TEST(flush_queue, 2000000) {
@@ -1061,7 +1035,7 @@ TB_TEST(soft_reset_mid_job, 4000000) {
   const int victim = start_long_job(env);
   env.log.info("disabling, queueing a second job and requesting a soft reset");
   env.write(kRegCtrl, 0);
-  JobSpec next = shape(2, 2, 2, 1, 5, 2);
+  JobSpec next = job_shape(2, 2, 2, 1, 5, 2);
   place(next, env.next_window(), env.rng);
   const int queued = env.add_job(next);
   env.push(queued);
@@ -1096,14 +1070,14 @@ TB_TEST(soft_reset_mid_job, 4000000) {
   }
   env.write(kRegIrqStatus, 0xF);
   env.log.info("running a job after the soft reset");
-  run_job(env, shape(2, 2, 4, 12, 60, 5, 6), "job after the soft reset");
+  run_job(env, job_shape(2, 2, 4, 12, 60, 5, 6), "job after the soft reset");
 }
 
 // Reset in the middle of traffic, then a clean job
 
 TB_TEST(reset_mid_job, 2000000) {
   env.write(kRegCtrl, kCtrlEnable);
-  JobSpec spec = shape(2, 2, 4, 14, 20, 20);
+  JobSpec spec = job_shape(2, 2, 4, 14, 20, 20);
   place(spec, env.next_window(), env.rng);
   env.submit(spec);
   env.log.info("waiting for write traffic, then resetting");
@@ -1125,7 +1099,7 @@ TB_TEST(reset_mid_job, 2000000) {
   env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
   check_reset_values(env, "after a reset in mid-job");
   env.log.info("running the next job");
-  run_job(env, shape(2, 2, 4, 12, 20, 6, 6), "job after reset");
+  run_job(env, job_shape(2, 2, 4, 12, 20, 6, 6), "job after reset");
 }
 
 }  // namespace tb
