@@ -87,8 +87,8 @@ class AxiSlave {
   std::function<void(uint8_t id, uint32_t addr, uint8_t resp, uint64_t cycle)> on_read_beat;
   std::function<void(uint32_t addr, int len, uint8_t resp, uint64_t cycle)> on_write_response;
 
-  // Cycles after reset in which RREADY or BREADY may still be low; the
-  // interface specification allows none, and one test checks exactly that
+  // Cycles after reset in which RREADY or BREADY may still be low. Both
+  // leave reset low and must be high from the second cycle on.
   int ready_grace = 1;
 
   // Reads are checked against the beats that queued jobs may read, per ARID
