@@ -570,23 +570,29 @@ class Bench {
     return drain("corner cases");
   }
 
+  // Add a job of random shape and 1 to max_tasks tasks, in pairs; returns the task count
+  int add_random_job(int max_tasks, double zero_noise) {
+    const int m = uniform(1, 8);
+    const int n = uniform(1, max_layers(m));
+    const int qm = pick_qm();
+    const int slot = take_slot();
+    const int tasks = uniform(1, max_tasks);
+    for (int i = 0; i < tasks; i += 2) {
+      const bool quiet = zero_noise > 0.0 && chance(zero_noise);
+      std::vector<Task> pair;
+      pair.push_back(make_task(m, n, qm, quiet ? Corner::kZeroNoise : Corner::kNone));
+      if (i + 1 < tasks) pair.push_back(make_task(m, n, qm, Corner::kNone));
+      add_pair(std::move(pair), slot, i + 2 >= tasks);
+    }
+    return tasks;
+  }
+
   bool random_mix() {
     int count = 0;
     const double gaps[] = {0.0, 0.3, 0.8};
     row_gap_ = gaps[uniform(0, 2)];
     for (int job = 0; job < 24; ++job) {
-      const int m = uniform(1, 8);
-      const int n = uniform(1, max_layers(m));
-      const int qm = pick_qm();
-      const int slot = take_slot();
-      const int tasks = uniform(1, 5);
-      for (int i = 0; i < tasks; i += 2) {
-        std::vector<Task> pair;
-        pair.push_back(make_task(m, n, qm, chance(0.1) ? Corner::kZeroNoise : Corner::kNone));
-        if (i + 1 < tasks) pair.push_back(make_task(m, n, qm, Corner::kNone));
-        add_pair(std::move(pair), slot, i + 2 >= tasks);
-      }
-      count += tasks;
+      count += add_random_job(5, 0.1);
     }
     std::printf("qrd: random mix, %d tasks in 24 jobs, row gap %.1f\n", count, row_gap_);
     const bool ok = drain("random mix");
@@ -599,18 +605,7 @@ class Bench {
     bank_release_delay_ = 700;
     int count = 0;
     for (int job = 0; job < 8; ++job) {
-      const int m = uniform(1, 8);
-      const int n = uniform(1, max_layers(m));
-      const int qm = pick_qm();
-      const int slot = take_slot();
-      const int tasks = uniform(1, 4);
-      for (int i = 0; i < tasks; i += 2) {
-        std::vector<Task> pair;
-        pair.push_back(make_task(m, n, qm, Corner::kNone));
-        if (i + 1 < tasks) pair.push_back(make_task(m, n, qm, Corner::kNone));
-        add_pair(std::move(pair), slot, i + 2 >= tasks);
-      }
-      count += tasks;
+      count += add_random_job(4, 0.0);
     }
     std::printf("qrd: slow banks, %d tasks\n", count);
     const bool ok = drain("slow banks");
