@@ -86,7 +86,9 @@ synchronized to clk_i with two flops, so the block leaves reset on the
 second rising edge after rst_ni rises. While the internal reset is active,
 apb_pready_o is low, and every AXI valid and ready output is low, so no port
 accepts a transfer. An APB or AXI transfer that starts in the first cycle
-after the internal reset ends completes normally. The descriptor queue and
+after the internal reset ends completes normally. An APB access phase whose
+setup cycle fell in reset completes in the second cycle after the internal
+reset ends, with PSLVERR, zero read data and no effect. The descriptor queue and
 the completion queue are empty after reset, and no record survives a reset.
 The system must reset the AXI interconnect port together with the block,
 because bursts in flight are abandoned.

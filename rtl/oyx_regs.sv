@@ -274,7 +274,10 @@ module oyx_regs
       end else if (!waiting) begin
         access_kind_q <= ACC_NONE;
         prdata_q <= '0;
-        pslverr_q <= 1'b0;
+
+        // Refuse an access phase whose setup cycle fell in reset, because its
+        // address and data were never taken
+        pslverr_q <= apb_psel_i && apb_penable_i && !access_pending_q;
       end
     end
   end
@@ -468,6 +471,8 @@ module oyx_regs
   // Decisions of the setup phase
   `OYX_ASSERT(pending_follows_transfer_a, access_pending_q == $past(rst_ni && (setup || waiting)))
   `OYX_ASSERT_NEVER(setup_without_access_a, access_pending_q && !(apb_psel_i && apb_penable_i))
+  `OYX_ASSERT(orphan_access_refused_a,
+              apb_psel_i && apb_penable_i && !access_pending_q && pready_q |-> pslverr_q)
   `OYX_ASSERT(kind_only_in_access_a, access_pending_q || (access_kind_q == ACC_NONE))
   `OYX_ASSERT(partial_write_refused_a,
               access_pending_q && partial_write |-> (access_kind_q == ACC_NONE) && pslverr_q)

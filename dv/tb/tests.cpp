@@ -403,6 +403,41 @@ TB_TEST(reg_reset_first_cycle, 400000) {
   run_job(env, tiny_job(env, false), "job after reset");
 }
 
+TB_TEST(reg_reset_held_access, 400000) {
+  env.write(kRegIrqEnable, 0x5);
+  env.apb.wait_bound = [](bool, uint16_t) { return 1; };
+
+  // Start each access in reset and hold it across the release
+  for (const bool write : {true, false}) {
+    env.log.info(fmt("holding a %s from reset into the first cycles after it",
+                     write ? "write of IRQ_ENABLE" : "read of ID"));
+    env.set_reset(true);
+    env.run(3);
+    env.apb.start(write, write ? kRegIrqEnable : kRegId, 0xF);
+    env.run(2);
+    env.set_reset(false);
+    int guard = 0;
+    while (env.apb.busy()) {
+      env.tick();
+      if (++guard > 64) {
+        env.log.error("access held across reset never completed");
+        throw TestAbort();
+      }
+    }
+    env.forget_pending();
+    if (!env.apb.slverr() || env.apb.rdata() != 0) {
+      env.log.error(fmt("access held across reset ended with PSLVERR %d and PRDATA 0x%08x, "
+                        "expected PSLVERR and 0",
+                        env.apb.slverr() ? 1 : 0, env.apb.rdata()));
+    }
+    env.expect_reg(kRegIrqEnable, 0, "IRQ_ENABLE after the refused access");
+  }
+  env.apb.wait_bound = [](bool, uint16_t) { return 0; };
+
+  env.log.info("running a job after the refused accesses");
+  run_job(env, tiny_job(env, false), "job after reset");
+}
+
 TB_TEST(status_levels, 2000000) {
   env.strict_levels = true;
   env.log.info("valid and invalid descriptors; STATUS levels must add up to ENTRIES");
