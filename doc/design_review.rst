@@ -25,7 +25,8 @@ dv/tb/tests.txt, run by make test.
      - High
      - qrd checks that a row has been written back before a pass or filt
        reads it, and inserts bubbles until it has.
-     - dv/unit/qrd (single-task pairs at every shape); job_2x2_odd_tasks
+     - dv/unit/qrd (single-task pairs at every shape); job_2x2_odd_tasks,
+       b2b_4x2_then_2x2
    * - DR2
      - A one-PRB 8x8 job with S = 1 has all its reads back by cycle 220 and
        its first LLR write near cycle 960. In between, every read has
@@ -35,7 +36,9 @@ dv/tb/tests.txt, run by make test.
      - An end-of-job marker travels with the last pair through eq, demap and
        pack. The job completes only after the marker has left pack and no
        write of the job is outstanding.
-     - job_short_record, and the record check of every top-level test
+     - job_short_record, and the record check of every top-level test; the
+       post_with_traffic_a assertion of oyx_job and the EojLeavesNothing
+       assertion of oyx_pack
    * - DR3
      - The square 3x3 case is refused as an invalid descriptor, because M was
        limited to 1, 2, 4 and 8 and a 12-byte RE would straddle beats.
@@ -53,7 +56,7 @@ dv/tb/tests.txt, run by make test.
        across lanes in its own adder tree (72 reads per matrix), which also
        gives the MSE of layer k. The budget is 170 cycles per pair for filt
        and 640 cycles per pair in all.
-     - dv/unit/qrd (561 cycles per 8 x 8 pair); perf_slot
+     - dv/unit/qrd (561 cycles per 8 x 8 pair, budget 640); perf_slot
    * - DR5
      - The SINR report has two possible writers (filt and pack) and no route
        to either, so it is written twice or never. A one-beat report can land
@@ -70,15 +73,22 @@ dv/tb/tests.txt, run by make test.
        then processed as J3's. An abort that drops a half-sent write burst
        never sends WLAST and hangs the bus.
      - High
-     - A killed job is drained and never cut. Items in flight finish marked
-       killed. The DMA makes every read of each command it has accepted, all
-       of them reads of the job's own H, noise and IQ items, and passes on
-       the data of a command marked killed with the killed bit set. Every
-       LLR block and SINR report of the job that reaches pack is written as a
-       normal block to the job's own LLR and SINR areas, so no burst is cut
+     - A killed job is drained and never cut. Work already issued finishes
+       as usual. The pair side goes on issuing pairs, with their H and noise
+       reads marked killed, until it has covered every PRB whose IQ was
+       requested, and then sends a dataless killed pair that carries the
+       end-of-job marker. The DMA does not look at kills. It makes every read
+       of each command it has accepted, all of them within the job's own H,
+       noise and IQ items, and passes the killed bit of a command on with its
+       beats. Every LLR block and SINR report of the job that reaches pack is
+       written in full to the job's own LLR and SINR areas, so no burst is cut
        or dropped. rsqrt results carry client and slot, and a slot is reused
-       only after its marker has left pack.
-     - err_read_h, err_read_noise, err_read_iq, err_write_llr, err_write_sinr, err_slot_8x8_read, err_slot_8x8_write, abort_mid_job, kill_queued_writes_abort, kill_queued_writes_read_error
+       only after its marker has left pack and the DMA reports the slot idle.
+     - err_read_h, err_read_noise, err_read_iq, err_write_llr,
+       err_write_sinr, err_slot_8x8_read, err_slot_8x8_write,
+       err_slot_8x8_last_write, abort_mid_job, kill_queued_writes_abort,
+       kill_queued_writes_read_error; dv/formal/job_slots.sby and the slot
+       assertions of oyx_job
    * - DR7
      - With 5 records unpopped, 4 jobs started and 12 descriptors queued,
        SOFT_RESET makes 16 records due with 11 entries free. Records are lost,
@@ -89,12 +99,13 @@ dv/tb/tests.txt, run by make test.
        and unpopped entries together reach 16. A transfer never waits for a
        record. Only a window write or a push can wait, for the copy of the
        previous push into the queue (at most 6 wait states).
-     - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs, reg_push_back_to_back; dv/formal/regs_queue.sby
+     - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs,
+       reg_push_back_to_back; dv/formal/regs_queue.sby
    * - DR8
      - With two equal columns and zero or small noise, pivot 2 underflows and
        only layer 2 is zeroed. Layer 1 keeps the inverse of its column with a
-       huge SINR, and its LLRs saturate on mixed symbols, where floating point gives an MSE
-       near 0.5 for both layers.
+       huge SINR, and its LLRs saturate on mixed symbols, where floating
+       point gives an MSE near 0.5 for both layers.
      - High
      - The noise used is floored relative to the largest column norm of H,
        which keeps every pivot in range. A task that is still singular
@@ -110,7 +121,9 @@ dv/tb/tests.txt, run by make test.
        error, SOFT_RESET and ABORT, and an AXI error counts in the cycle after
        its response. A job whose record is posted by the end of the cycle of
        the ABORT write stays OK, and SOFT_RESET has a status of its own.
-     - meet_abort_post, meet_abort_read_error, meet_abort_write_error, meet_soft_reset_read_error, meet_soft_reset_write_error, meet_read_write_error
+     - meet_abort_post, meet_abort_read_error, meet_abort_write_error,
+       meet_soft_reset_read_error, meet_soft_reset_write_error,
+       meet_abort_soft_reset, meet_read_write_error
    * - DR10
      - Each fbuf bank is over 4,096 bits and eq reads 512 bits per cycle, but
        a one-port fakeram is at most 256 bits wide. One macro per bank gives
@@ -119,7 +132,8 @@ dv/tb/tests.txt, run by make test.
      - Both banks are placed in one 16 x 512 array with one read and one
        write port, built from twelve fakeregfile_32x46. Row exponents and
        per-layer values are kept in flops.
-     - make elab (macro count); perf_slot (4 cycles per RE at 8 x 8)
+     - make elab (macro count); perf_slot, whose PERF_EQ_BUSY of 157,248
+       cycles is 4 cycles per RE over the 39,312 REs of the slot
    * - DR11
      - One exponent per filter is known only after the last row is formed,
        but rows are written to fbuf as they finish. Every entry would have to
@@ -162,4 +176,5 @@ dv/tb/tests.txt, run by make test.
      - High
      - A layer is dead when its rounded MSE is 1 or more, and gets a zero
        filter row, weight and report.
-     - corner_channels; make corners (single_unit_entry_noise0)
+     - corner_channels, sat_scaling_limits; make corners
+       (single_unit_entry_noise0)

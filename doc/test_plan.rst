@@ -24,6 +24,12 @@ Running the plan
 
    * - Command
      - What it runs
+   * - ``make lint``
+     - Verilator -Wall and slang on ``rtl/oyx_sim.f``, and the Verible
+       format check
+   * - ``make elab``
+     - Yosys reads the whole design and fails on a latch, a combinational
+       loop, a conflicting driver or an undriven wire
    * - ``make test``
      - The unit testbenches in ``dv/unit/dma`` and ``dv/unit/qrd`` and every
        top-level test of ``dv/tb/tests.txt``
@@ -34,8 +40,18 @@ Running the plan
      - The model self-test against a double-precision QR and MMSE
    * - ``make accuracy``, ``make corners``
      - The model against floating point on random and corner channels
+   * - ``make ranges``
+     - The range of every internal quantity of the model against its format,
+       at shapes from 1x1 to 8x8
    * - ``make formal``
      - Every SymbiYosys proof and cover task of ``dv/formal``, listed below
+   * - ``make mutants``
+     - Every row of ``dv/mutants/table.md``, each on its own copy of the
+       repository, as described under Mutants
+   * - ``make gl-test``, ``make gl-reset``
+     - The netlist of ``make synth`` running ``job_2x2_qpsk_start`` in
+       Verilator, and the same netlist leaving reset from unknown state with
+       every control output known, in Icarus. Both run outside CI.
 
 Coverage
 --------
@@ -76,10 +92,13 @@ Verilator 5.052 never counts. The excluded points are listed in
 saturation arms among them are measured by the cover points of the next
 section instead.
 
-The same file lists, as ``cover NAME -- reason``, the cover points that no
-legal input can reach, each with the reasoning from the arithmetic. These are
-reported but not required, and the target fails if one of them is hit,
-because its reason would then be wrong.
+The plan has 135 cover points: 88 cover properties and 47 covergroup bins
+(36 shapes and 4 modulation orders in ``pair_cg``, 7 statuses in
+``record_cg``). The same exclusion file lists, as ``cover NAME -- reason``,
+the 12 of them that no legal input can reach, each with the reasoning from
+the arithmetic. These are reported but not required, so the target needs the
+other 123 to be hit. It fails if an unreachable point is hit, because its
+reason would then be wrong.
 
 Use cases
 ---------
@@ -93,15 +112,18 @@ Use cases
      - Cover points
    * - 1. Full slot in time: 273 PRBs, 8x8, 256-QAM, two occasions, at most
        184,000 cycles, QR and equalizer busy at least 85%
-     - ``perf_slot``, under the acceptance profile
+     - ``perf_slot``, under the acceptance profile: read and write latency
+       random from 1 to 200 cycles, no read ready gaps, and random AW and W
+       ready gaps
      - ``full_slot_job``, ``ping_pong_overlap``, ``reads_8_outstanding``,
        ``writes_8_outstanding``
    * - 2. Equalized symbols within -40 dB of double-precision MMSE, LLR signs
        on 99.9% of bits
-     - ``make accuracy``, which also counts the LLRs output as zero whose
-       float LLR is 1 unit or more and fails on more than the 3 listed in
-       ``dv/known_issues.txt``; every top-level job is bit-exact against the
-       model
+     - ``make accuracy``, on 2,000 Rayleigh and correlated channels of seed
+       2024 at 0 to 30 dB, plus 500 with a 20 dB layer power spread. It also
+       counts the LLRs output as zero whose float LLR is 1 unit or more, and
+       fails on more than the 3 listed in ``dv/known_issues.txt``. Every
+       top-level job is bit-exact against the model.
      - None, the check is on the model
    * - 3. Shape change at run time, M of 1 to 8, N of 1 to M, any PRB range
        and noise, bit-exact
@@ -110,20 +132,22 @@ Use cases
        ``job_8x8_256qam``, ``shapes_all``, the ``job_2x2_*`` tests
      - ``pair_cg.shape.mM_nN`` for all 36 shapes, ``pair_cg.qm.*``,
        ``shape_change_in_flight``, ``four_jobs_active``, ``two_occasions``
-   * - 4. Per-layer SINR within 0.5 dB, unbiasing gain
-     - ``make accuracy``; ``job_sinr_layout`` and every job test check the
-       SINR reports bit for bit
+   * - 4\. Per-layer SINR within 0.5 dB, unbiasing gain
+     - ``make accuracy``, over every layer whose float SINR is 0 to 30 dB.
+       ``job_sinr_layout`` and every job test check the SINR reports and the
+       LLRs of the unbiased symbols bit for bit.
      - None, the check is on the model
    * - 5. Recovery from SLVERR, DECERR, abort, an invalid descriptor and
        reset, with a bit-exact job after each
      - ``err_read_h``, ``err_read_noise``, ``err_read_iq``,
        ``err_write_llr``, ``err_write_sinr``, ``abort_mid_job``,
        ``abort_enabled``, ``abort_before_issue``, ``invalid_each_rule``,
-       ``reset_mid_job``, ``kill_queued_writes_abort``,
-       ``kill_queued_writes_read_error``
+       ``reset_mid_job``, ``soft_reset_mid_job``,
+       ``kill_queued_writes_abort``, ``kill_queued_writes_read_error``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
-       ``abort_with_jobs``, ``kill_with_writes_outstanding``
+       ``abort_with_jobs``, ``kill_with_writes_outstanding``,
+       ``reset_mid_job``
 
 Invariants
 ----------
@@ -135,19 +159,24 @@ Invariants
    * - Invariant
      - Covered by
    * - The two halves of Q stay orthonormal within the stated bound
-     - ``make model`` measures the worst deviation of Q from orthonormal
-       columns, and the RTL matches the model bit for bit in every job test
+     - ``make model`` fails if any entry of Q^H Q differs from the identity
+       by more than 2^-15, over 200 channels of each of 8 shapes from 1x1 to
+       8x8. The RTL matches the model bit for bit on every filter row in
+       ``dv/unit/qrd`` and on every output byte in every job test.
    * - R stays upper triangular with a real, positive diagonal
      - ``make model``, and the ``DiagonalPositive`` assertion of
        ``oyx_qrd_chain`` in every test. R is not stored beyond its diagonal,
        so the triangular part holds by construction.
    * - Every RE writes exactly one LLR group, to its own address, once
      - The memory check at the end of every top-level test counts the writes
-       of every byte and fails on a byte written twice or never, and on a
-       byte outside every job's LLR and SINR bytes. A killed job may write
-       only its own bytes, and the ``kill_queued_writes_*`` tests, which kill
-       a job with write blocks queued, also check that each of its LLR blocks
-       and SINR reports is written in full or not at all
+       of every byte. Each byte of a job that completes OK must be written
+       exactly once, with the model's value, and a byte outside every job's
+       LLR and SINR bytes must never be written. The bytes of a killed job
+       are not compared, so a killed job may write only its own bytes. The
+       ``kill_queued_writes_*`` tests, which kill a job with write blocks
+       queued, also check that each of its LLR blocks and SINR reports is
+       written in full or not at all. The AXI model fails a read outside the
+       H, noise and IQ items of the queued jobs.
    * - The equalizer never reads a filter bank that the QR side is writing
      - The ``WriteOnlyQrBank`` and ``ReadOnlyEqBank`` assertions of
        ``oyx_fbuf`` in every test, and ``dv/formal/job_banks.sby``
@@ -171,10 +200,15 @@ Corner cases
      - ``corner_zero_noise``, ``corner_channels``
      - ``zero_noise``, ``floored_task``
    * - A column norm below the smallest scaling shift
-     - ``corner_singular_task``, ``corner_channels``, ``make corners``, which
-       fails if that layer's symbol error at zero noise rises above -14.0 dB
-       (known -14.5 dB)
-     - ``singular_task``
+     - ``corner_channels`` (a column of entries from -1 to 1),
+       ``sat_scaling_limits`` (a single unit entry at zero noise),
+       ``make corners``, which fails if that layer's symbol error at zero
+       noise rises above -14.0 dB (known -14.5 dB)
+     - ``aug_column_shift_highest``, ``floored_task``
+   * - All-zero H with zero noise, which leaves the task singular
+     - ``corner_singular_task``, ``corner_channels``,
+       ``sat_scaling_limits``, ``make corners``
+     - ``singular_task``, ``aug_zero_variance``
    * - A one-PRB job followed by a layer-count change
      - ``b2b_one_prb_layer_change``, ``corner_one_prb_layers``
      - ``one_prb_then_layer_change``
@@ -278,7 +312,8 @@ Resets
        ``reset_mid_read_burst``
      - ``reset_mid_job``, ``reset_with_traffic``
    * - An access in the first cycle after rst_ni
-     - ``reg_reset_first_cycle``
+     - ``reg_reset_first_cycle``, ``reset_mid_job``,
+       ``reset_mid_write_burst``, ``reset_mid_read_burst``
      - ``apb_first_cycle_after_reset``
    * - Soft reset in mid-traffic
      - ``soft_reset_mid_job``, ``soft_reset_four_jobs``
@@ -416,11 +451,14 @@ is not measured.
 Formal proofs
 -------------
 
-``make formal`` runs each task below with SymbiYosys in ``dv/formal`` and
+``make formal`` runs the 14 tasks below with SymbiYosys in ``dv/formal`` and
 fails if a task fails or takes more than 240 seconds. Every proof task is
 unbounded, by k-induction at k = 1, and its harness states the invariants
 that the induction step needs. Every cover task is bounded and must reach
-the listed states within its depth.
+the listed states within its depth. The proved properties are also written
+as assertions in ``oyx_regs``, ``oyx_regs_desc``, ``oyx_job_banks``,
+``oyx_job``, ``oyx_dma_rd`` and ``oyx_dma_wr``, so every simulation with
+assertions on checks them at full size.
 
 .. list-table::
    :header-rows: 1
@@ -470,6 +508,19 @@ the listed states within its depth.
      - cover, depth 24
      - Eight bursts outstanding, and a full buffer that drains to empty
 
+Mutants
+-------
+
+``make mutants`` applies each of the 31 rows of ``dv/mutants/table.md`` to
+its own copy of the repository under ``build/mutants`` and runs the test that
+the row names, which must fail. 16 rows are in control logic and 15 in the
+datapath. The tests named are ``unit/qrd``, ``unit/dma`` and the top-level
+tests ``mix_shapes``, ``job_4x4_64qam``, ``job_sinr_layout``,
+``status_levels``, ``reg_perf_counters`` and ``reg_irq_each_entry``. A row
+whose waiver begins with "equivalent" passes only when eqy proves the mutated
+module equal to the original (row 21). Any other waiver accepts a survivor,
+and the target fails if more than 2 rows carry one (row 11 does).
+
 Not covered
 -----------
 
@@ -479,3 +530,11 @@ The cover points of the section Saturations and clamps take their place. The
 intermediate clamp of ``oyx_eq_mac`` (the scaled sum held to 18 bits before
 the final rounding) has no cover point of its own, because it engages only
 together with ``eq_symbol_sat_high`` or ``eq_symbol_sat_low``.
+
+The budget of 170 cycles per pair for filter formation alone is not
+measured. ``dv/unit/qrd`` measures the whole 8x8 pair against its budget of
+640 cycles, and ``perf_slot`` measures the slot.
+
+No test places an ABORT inside a W burst. ``kill_queued_writes_abort``
+aborts with 8 write bursts outstanding, and the DMA, which does not look at
+kills, sends every burst of a killed job in full.
