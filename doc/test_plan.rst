@@ -147,7 +147,7 @@ Use cases
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
        ``abort_with_jobs``, ``kill_with_writes_outstanding``,
-       ``reset_mid_job``
+       ``error_after_kill``, ``reset_mid_job``
 
 Invariants
 ----------
@@ -215,7 +215,7 @@ Corner cases
    * - An AXI error in mid-slot
      - ``err_slot_8x8_read``, ``err_slot_8x8_write``,
        ``err_slot_8x8_last_write``
-     - ``error_mid_job``, ``error_after_kill``
+     - ``error_mid_job``
 
 Saturations and clamps
 ----------------------
@@ -442,11 +442,14 @@ Registers, queues and the bus
 
 The unit testbench of the DMA drives commands and write blocks that start,
 end or cross a 4 KB boundary, runs out of credits, injects read and write
-errors, and clears and resets the unit in mid-traffic. The unit testbench of
-the QR engine checks every filter row and per-layer value against the model
-at every shape, with two-task and single-task pairs, stalls on both sides, and
-a clear or reset with pairs in flight. The coverage of the unit testbenches
-is not measured.
+errors, and clears and resets the unit in mid-traffic. It also fails if the
+read rate for 12-beat IQ reads stays below 0.28 beats per cycle, or the write
+rate for 24-beat LLR blocks below 0.50, under the acceptance latency. The
+unit testbench of the QR engine checks every filter row and per-layer value
+against the model at every shape, with two-task and single-task pairs,
+stalls on both sides, and a clear or reset with pairs in flight. It then runs
+32 back-to-back 8x8 pairs and fails above 640 cycles per pair or below 85%
+busy. The coverage of the unit testbenches is not measured.
 
 Formal proofs
 -------------
@@ -532,8 +535,8 @@ the final rounding) has no cover point of its own, because it engages only
 together with ``eq_symbol_sat_high`` or ``eq_symbol_sat_low``.
 
 The budget of 170 cycles per pair for filter formation alone is not
-measured. ``dv/unit/qrd`` measures the whole 8x8 pair against its budget of
-640 cycles, and ``perf_slot`` measures the slot.
+measured. Only the whole pair (in ``dv/unit/qrd``) and the slot (in
+``perf_slot``) are.
 
 No test places an ABORT inside a W burst. ``kill_queued_writes_abort``
 aborts with 8 write bursts outstanding, and the DMA, which does not look at
