@@ -122,8 +122,10 @@ Use cases
      - ``make accuracy``, on 2,000 Rayleigh and correlated channels of seed
        2024 at 0 to 30 dB, plus 500 with a 20 dB layer power spread. It also
        counts the LLRs output as zero whose float LLR is 1 unit or more, and
-       fails on more than the 3 listed in ``dv/known_issues.txt``. Every
-       top-level job is bit-exact against the model.
+       fails on more than the 3 listed in ``dv/known_issues.txt``. The
+       constellations and bit order come from py3gpp nrSymbolModulate, and
+       py3gpp nrSymbolDemodulate checks the signs of the float demapper for
+       QPSK and 16QAM. Every top-level job is bit-exact against the model.
      - None, the check is on the model
    * - 3. Shape change at run time, M of 1 to 8, N of 1 to M, any PRB range
        and noise, bit-exact
@@ -307,6 +309,12 @@ Resets
    * - Case
      - Tests
      - Cover points
+   * - No port accepts a transfer while the block is in reset, and irq_o
+       stays low
+     - Every test during its first reset, and the tests below during theirs.
+       ``reg_reset_first_cycle`` holds an APB access phase open through a
+       reset.
+     -
    * - rst_ni in mid-traffic
      - ``reset_mid_job``, ``reset_mid_write_burst``,
        ``reset_mid_read_burst``
@@ -377,7 +385,8 @@ then replays the run with the other request placed around that cycle.
      - ``meet_abort_start``, ``meet_soft_reset_start``
      - ``meet_abort_start``, ``meet_soft_reset_start``
    * - Several clients requesting the reciprocal unit
-     - Every job test
+     - Many job tests, among them ``mix_shapes``, ``mix_random_jobs`` and
+       ``perf_slot``
      - ``meet_rsqrt_clients``
 
 Registers, queues and the bus
@@ -432,11 +441,11 @@ Registers, queues and the bus
      - ``llr_saturated``
    * - 8 reads and 8 writes outstanding, read data of the two IDs
        interleaved
-     - Every job test
+     - Most job tests
      - ``reads_8_outstanding``, ``writes_8_outstanding``,
        ``read_interleave``
    * - Backpressure on AW, W, the write buffer and the demapper
-     - Every job test
+     - Most job tests
      - ``aw_stalled``, ``w_stalled``, ``write_buffer_full``,
        ``demap_stalled``
 
