@@ -48,6 +48,11 @@ Running the plan
    * - ``make mutants``
      - Every row of ``dv/mutants/table.md``, each on its own copy of the
        repository, as described under Mutants
+   * - ``make -C dv/tb selftest``
+     - The top-level tests of the groups regs, top, corner, wide and recovery
+       on the model in place of the RTL, then the 12 faults of
+       ``dv/tb/selftest.txt`` planted in that stand-in, each of which the
+       checks must report. It runs outside CI.
    * - ``make gl-test``, ``make gl-reset``
      - The netlist of ``make synth`` running ``job_2x2_qpsk_start`` in
        Verilator, and the same netlist leaving reset from unknown state with
