@@ -56,7 +56,7 @@ dv/tb/tests.txt, run by make test.
        across lanes in its own adder tree (72 reads per matrix), which also
        gives the MSE of layer k. The budget is 170 cycles per pair for filt
        and 640 cycles per pair in all.
-     - dv/unit/qrd (561 cycles per 8 x 8 pair, budget 640); perf_slot
+     - dv/unit/qrd (561 cycles per 8 x 8 pair); perf_slot
    * - DR5
      - The SINR report has two possible writers (filt and pack) and no route
        to either, so it is written twice or never. A one-beat report can land
@@ -159,7 +159,9 @@ dv/tb/tests.txt, run by make test.
      - High
      - A and Q words are 24 bits with 22 fraction bits, and the noise floor
        is 2^-20 of the strongest column.
-     - make accuracy; make corners, which shows -9.1 dB for two equal columns at small noise as a bound of the format and fails above -8.6 dB
+     - make accuracy; make corners, which shows -9.1 dB for two equal
+       columns at small noise as a bound of the format and fails above
+       -8.6 dB
    * - R2-3
      - A descriptor pushed while a SOFT_RESET drains is accepted, then erased
        by the clear, so its record never appears.
@@ -171,7 +173,8 @@ dv/tb/tests.txt, run by make test.
        a weak layer, so its reported SINR is wrong.
      - Medium
      - The floor lies 60.2 dB below the strongest column.
-     - make accuracy (500 channels with a 20 dB layer power spread); make corners (weak_layer_20db_sinr30)
+     - make accuracy (500 channels with a 20 dB layer power spread); make
+       corners (weak_layer_20db_sinr30)
    * - R2-5
      - An all-zero column gives an unbiasing gain of 1/0 and a negative SINR.
      - High
