@@ -11,9 +11,10 @@ requirements name, the test that covers it and the cover point that shows
 that the case was reached.
 
 Top-level tests are named as in ``dv/tb/tests.txt``, which also gives the seed
-of each run. Every run starts from random initial state with assertions on,
-and memory latency, ready gaps and write backpressure are random unless a test
-fixes them.
+of each run. They run under ``make test`` and again under ``make coverage``,
+and a test named below without a make target is one of them. Every run
+starts from random initial state with assertions on, and memory latency,
+ready gaps and write backpressure are random unless a test fixes them.
 
 Running the plan
 ----------------
