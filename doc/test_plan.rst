@@ -531,9 +531,9 @@ Mutants
 
 ``make mutants`` applies each of the 31 rows of ``dv/mutants/table.md`` to
 its own copy of the repository under ``build/mutants`` and runs the test that
-the row names, which must fail. 16 rows are in control logic and 15 in the
-datapath. The tests named are ``unit/qrd``, ``unit/dma`` and the top-level
-tests ``mix_shapes``, ``job_4x4_64qam``, ``job_sinr_layout``,
+the row names, which must fail. Of the rows, 16 are in control logic and 15
+in the datapath. The tests named are ``unit/qrd``, ``unit/dma`` and the
+top-level tests ``mix_shapes``, ``job_4x4_64qam``, ``job_sinr_layout``,
 ``status_levels``, ``reg_perf_counters`` and ``reg_irq_each_entry``. A row
 whose waiver begins with "equivalent" passes only when eqy proves the mutated
 module equal to the original (row 21). Any other waiver accepts a survivor,
