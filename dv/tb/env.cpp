@@ -356,13 +356,12 @@ int Env::observe() {
   const uint32_t status = read(kRegStatus);
   const int level = status_cmpl_level(status);
 
-  // Every pushed descriptor is queued, started or posted; one may be between
-  // the queue and the job side in the cycle it starts
+  // Check that every pushed descriptor is queued, started or posted
   const int jobs_active = status_jobs_active(status);
   const int sum = status_desc_level(status) + jobs_active + level;
   const int due = static_cast<int>(order_.size());
   if ((status_busy(status) != 0) != (jobs_active > 0) || jobs_active > kMaxJobsActive ||
-      sum > due || (strict_levels && sum < due - 1)) {
+      sum > due || (strict_levels && sum != due)) {
     const uint32_t entries = read(kRegEntries);
     log.error(fmt("STATUS 0x%08x (ENTRIES %u) is inconsistent with %d descriptors pushed and "
                   "not popped",

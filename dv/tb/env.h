@@ -124,8 +124,8 @@ class Env {
   bool in_reset() const { return !rst_n_ || edges_since_release_ < 2; }
   void reset(int cycles = 5);
 
-  // Require DESC_LEVEL + JOBS_ACTIVE + CMPL_LEVEL to account for every
-  // descriptor due; other tests only check that the sum never exceeds it
+  // Require DESC_LEVEL + JOBS_ACTIVE + CMPL_LEVEL to equal the descriptors due in
+  // every read; other tests only check that the sum never exceeds them
   bool strict_levels = false;
 
   // Called once on every rising edge of irq_o

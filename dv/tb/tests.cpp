@@ -432,7 +432,7 @@ TB_TEST(reg_perf_counters, 600000) {
   if (cycles == 0 || qr == 0 || eq == 0 || qr > cycles || eq > cycles) {
     env.log.error("performance counters out of range");
   }
-  if (cycles + 2 < job_cycles || cycles > job_cycles + 2) {
+  if (cycles != job_cycles) {
     env.log.error(fmt("PERF_CYCLES %u differs from the record's CYCLES %u", cycles, job_cycles));
   }
   env.run(50);
