@@ -701,17 +701,19 @@ TB_TEST(meet_push_start, 8000000) {
   }
 }
 
-// ABORT or SOFT_RESET in the cycle a queued job starts
+// ABORT, SOFT_RESET or FLUSH in the cycle a queued job starts
 
 namespace {
 
 // The first job is short and the next three are long, so the fifth starts when the first
 // record is posted, far from any APB access. Each start is located by STATUS reads, one
 // run per cycle, before the CTRL write is swept across it.
-void kill_meets_start(Env& env, uint32_t command) {
+void command_meets_start(Env& env, uint32_t command) {
   const bool soft = (command & kCtrlSoftReset) != 0;
-  const int kill_status = soft ? oyx::kStatusSoftReset : oyx::kStatusAborted;
-  const int queued_status = soft ? oyx::kStatusFlushed : oyx::kStatusOk;
+  const bool flush = command == kCtrlFlush;
+  const int started_status =
+      soft ? oyx::kStatusSoftReset : flush ? oyx::kStatusOk : oyx::kStatusAborted;
+  const int queued_status = soft || flush ? oyx::kStatusFlushed : oyx::kStatusOk;
   constexpr int kJobs = kMaxJobsActive + 1;
   constexpr int kEarly = 64;
   constexpr int kBefore = 3;
@@ -750,8 +752,11 @@ void kill_meets_start(Env& env, uint32_t command) {
       for (const int job : jobs) {
         run.push(job);
       }
+      // A flushed descriptor never started, so it must leave memory untouched
       for (size_t index = 0; index < want.size(); ++index) {
-        if (want[index] != oyx::kStatusOk) {
+        if (want[index] == oyx::kStatusFlushed) {
+          run.jobs[jobs[index]].expected_status = oyx::kStatusFlushed;
+        } else if (want[index] != oyx::kStatusOk) {
           run.expect_killed(jobs[index], want[index]);
         }
       }
@@ -850,8 +855,8 @@ void kill_meets_start(Env& env, uint32_t command) {
   }
 
   // The write in every cycle from one before to one after a start. A started job is
-  // killed unless its record was posted by the end of that cycle; a job not yet started
-  // is left queued, so it runs after ABORT and is flushed by SOFT_RESET.
+  // killed unless its record was posted by the end of that cycle, and FLUSH leaves it
+  // running. A job not yet started runs after ABORT and is flushed by the other two.
   std::vector<uint64_t> writes;
   for (int job = 0; job < kJobs; ++job) {
     for (int offset = -1; located[job] && offset <= 1; ++offset) {
@@ -868,7 +873,7 @@ void kill_meets_start(Env& env, uint32_t command) {
     for (int job = 0; job < kJobs; ++job) {
       const bool begun = job < before_first_access || (located[job] && starts[job] <= at);
       const bool posted = job == 0 && post <= at;
-      want[job] = posted ? oyx::kStatusOk : begun ? kill_status : queued_status;
+      want[job] = posted ? oyx::kStatusOk : begun ? started_status : queued_status;
       text += fmt(" %d", want[job]);
     }
     env.log.info(fmt("CTRL 0x%02x at %s from ENABLE: expected statuses%s", command,
@@ -881,8 +886,447 @@ void kill_meets_start(Env& env, uint32_t command) {
 
 }  // namespace
 
-TB_TEST(meet_abort_start, 20000000) { kill_meets_start(env, kCtrlAbort); }
+TB_TEST(meet_abort_start, 20000000) { command_meets_start(env, kCtrlAbort); }
 
-TB_TEST(meet_soft_reset_start, 20000000) { kill_meets_start(env, kCtrlSoftReset); }
+TB_TEST(meet_soft_reset_start, 20000000) { command_meets_start(env, kCtrlSoftReset); }
+
+TB_TEST(meet_flush_start, 20000000) { command_meets_start(env, kCtrlFlush); }
+
+// ENABLE cleared while a descriptor waits for a job slot or for the records ahead of it
+
+namespace {
+
+enum class Probe { kNone, kRead, kWrite };
+
+struct DisableOutcome {
+  uint64_t enable = 0;
+  uint64_t post = 0;
+  uint32_t status = 0;
+};
+
+// Push every job with ENABLE clear and set ENABLE. Then read STATUS, or clear ENABLE, with
+// the access phase in cycle `at`. After a clear the started jobs drain, the number of
+// descriptors taken must lie in `taken`, and the rest must stay queued until ENABLE is set.
+std::function<void(Env&)> disable_scenario(const std::vector<JobSpec>& specs, Probe probe,
+                                           uint64_t at, std::pair<int, int> taken,
+                                           DisableOutcome& out) {
+  return [&specs, &out, probe, at, taken](Env& run) {
+    constexpr uint64_t kHold = 3000;
+    const int count = static_cast<int>(specs.size());
+    run.strict_levels = true;
+    run.write(kRegIrqEnable, kIrqDone);
+    std::vector<int> jobs;
+    for (const JobSpec& spec : specs) {
+      jobs.push_back(add_placed(run, spec));
+    }
+    for (const int job : jobs) {
+      run.push(job);
+    }
+    IrqWatch watch(run);
+    run.write(kRegCtrl, kCtrlEnable);
+    out.enable = run.cycle() - 1;
+    if (probe == Probe::kRead) {
+      out.status = read_at(run, at, kRegStatus);
+    } else if (probe == Probe::kWrite) {
+      write_at(run, at, kRegCtrl, 0);
+    }
+    out.post = watch.wait(kTimeout, "first record");
+    if (probe != Probe::kWrite) {
+      run.wait_all(kTimeout * count, "jobs");
+      return;
+    }
+
+    // Drain the started jobs, then give a waiting descriptor time to be taken
+    const uint64_t deadline = run.cycle() + kTimeout * count;
+    while (status_jobs_active(run.read(kRegStatus)) != 0) {
+      run.poll();
+      if (run.cycle() > deadline) {
+        run.log.error(fmt("watchdog: started jobs did not drain (%s)", run.state().c_str()));
+        throw TestAbort();
+      }
+    }
+    run.run(kHold);
+    uint32_t status = run.read(kRegStatus);
+    const int queued = status_desc_level(status);
+    const int started = count - queued;
+    run.log.info(fmt("ENABLE cleared at cycle %llu: %d of %d descriptors taken, %d queued",
+                     static_cast<unsigned long long>(at), started, count, queued));
+    if (started < taken.first || started > taken.second || status_jobs_active(status) != 0) {
+      run.log.error(fmt("ENABLE cleared at cycle %llu: %d descriptors taken and STATUS 0x%08x, "
+                        "expected %d to %d taken and none active",
+                        static_cast<unsigned long long>(at), started, status, taken.first,
+                        taken.second));
+    }
+
+    // Hold ENABLE clear and expect no start and no read
+    const uint64_t reads = run.axi.stats.read_bursts;
+    const uint64_t end = run.cycle() + kHold;
+    while (run.cycle() < end) {
+      status = run.read(kRegStatus);
+      if (status_desc_level(status) != queued || status_jobs_active(status) != 0) {
+        run.log.error(fmt("STATUS 0x%08x with ENABLE clear, expected DESC_LEVEL to stay at %d "
+                          "and no job active",
+                          status, queued));
+        break;
+      }
+    }
+    if (run.axi.stats.read_bursts != reads) {
+      run.log.error(fmt("%llu read bursts with ENABLE clear and no job active",
+                        static_cast<unsigned long long>(run.axi.stats.read_bursts - reads)));
+    }
+    while (run.pending() > queued) {
+      run.poll();
+    }
+    run.expect_reg(kRegStatus, static_cast<uint32_t>(queued) << 8, "STATUS before ENABLE");
+
+    // Set ENABLE again and run the rest
+    run.write(kRegCtrl, kCtrlEnable);
+    run.wait_all(kTimeout * count, "descriptors left queued");
+  };
+}
+
+JobSpec small_spec(Env& env) {
+  const std::vector<std::pair<int, int>> shapes = {{1, 1}, {2, 1}, {2, 2}, {3, 2}};
+  const auto& dims = env.rng.pick(shapes);
+  return job_shape(dims.first, dims.second, 2 * static_cast<int>(env.rng.range(1, 4)),
+                   static_cast<int>(env.rng.range(1, 2)),
+                   static_cast<int>(env.rng.below(kNumPrb - 2)), 2);
+}
+
+// Four jobs fill the slots and the fifth waits for the first record, which is short
+void disable_waits_for_slot(Env& env) {
+  constexpr int kEarly = 64;
+  constexpr int kBefore = 3;
+  constexpr int kAfter = 8;
+  constexpr int kSweep = 16;
+  const int waiting = kMaxJobsActive;
+  std::vector<JobSpec> specs;
+  specs.push_back(job_shape(1, 1, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1));
+  specs[0].irq = true;
+  for (int count = 1; count < kMaxJobsActive; ++count) {
+    specs.push_back(job_shape(2, 2, 2 * static_cast<int>(env.rng.range(1, 4)), 4,
+                              static_cast<int>(env.rng.below(kNumPrb - 3)), 3));
+  }
+  for (int count = 0; count < 4; ++count) {
+    specs.push_back(small_spec(env));
+  }
+  const int count = static_cast<int>(specs.size());
+
+  // Probe: ENABLE edge and the posting of the first record
+  DisableOutcome probe;
+  if (!replay(env, "probe with ENABLE kept set",
+              disable_scenario(specs, Probe::kNone, 0, {0, 0}, probe))) {
+    return;
+  }
+  const uint64_t enable = probe.enable;
+  const uint64_t post = probe.post;
+  env.log.info(fmt("ENABLE written at cycle %llu, first record posted at cycle %llu",
+                   static_cast<unsigned long long>(enable), static_cast<unsigned long long>(post)));
+  if (post <= enable + kEarly + kBefore) {
+    env.log.error("the first job posts its record too early; the test needs a longer first job");
+    return;
+  }
+
+  // Read STATUS once with every slot taken and in every cycle around the posting
+  std::map<uint64_t, uint32_t> status_at;
+  std::vector<uint64_t> cycles = {enable + kEarly};
+  for (uint64_t at = post - kBefore; at <= post + kAfter; ++at) {
+    cycles.push_back(at);
+  }
+  for (const uint64_t at : cycles) {
+    DisableOutcome out;
+    if (!replay(env, fmt("STATUS read at %s from the posting", edge_text(at, post).c_str()),
+                disable_scenario(specs, Probe::kRead, at, {0, 0}, out))) {
+      return;
+    }
+    status_at[at] = out.status;
+    env.log.info(fmt("STATUS read at %s from the posting: DESC_LEVEL %d, JOBS_ACTIVE %d, "
+                     "CMPL_LEVEL %d",
+                     edge_text(at, post).c_str(), status_desc_level(out.status),
+                     status_jobs_active(out.status), status_cmpl_level(out.status)));
+  }
+  const uint32_t full = status_at.at(enable + kEarly);
+  if (status_desc_level(full) != count - kMaxJobsActive ||
+      status_jobs_active(full) != kMaxJobsActive) {
+    env.log.error(fmt("STATUS reads 0x%08x %d cycles after ENABLE, expected every slot taken",
+                      full, kEarly));
+    return;
+  }
+
+  // A read returns the state of its setup cycle, so the first read to show the start
+  // has its access phase two cycles after it
+  auto started = [&](uint64_t at) { return count - status_desc_level(status_at.at(at)); };
+  uint64_t start = 0;
+  for (uint64_t at = post - kBefore + 1; at <= post + kAfter && start == 0; ++at) {
+    if (started(at - 1) <= waiting && started(at) > waiting) {
+      start = at - 2;
+    }
+  }
+  if (start == 0 || started(post + kAfter) != waiting + 1) {
+    env.log.error(fmt("job %d did not start alone near the first posting", waiting));
+    return;
+  }
+  env.log.info(fmt("job %d starts in %s from the posting", waiting,
+                   edge_text(start, post).c_str()));
+
+  // Read STATUS later on, to find how long job 5 waits for a slot
+  uint64_t waits_until = post + kAfter;
+  for (const uint64_t late : {start + kSweep, start + 4 * kSweep, start + 16 * kSweep}) {
+    DisableOutcome out;
+    if (!replay(env, fmt("STATUS read at %s from job %d starting", edge_text(late, start).c_str(),
+                         waiting),
+                disable_scenario(specs, Probe::kRead, late, {0, 0}, out))) {
+      return;
+    }
+    if (status_desc_level(out.status) != count - waiting - 1 ||
+        status_jobs_active(out.status) != kMaxJobsActive) {
+      env.log.info(fmt("STATUS reads 0x%08x at %s from job %d starting", out.status,
+                       edge_text(late, start).c_str(), waiting));
+      break;
+    }
+    waits_until = late;
+  }
+
+  // Clear ENABLE while job 4 waits, in the cycle it starts, and in every cycle of the sweep
+  // while job 5 waits. In the start cycle itself the next job is not yet waiting, so it may
+  // or may not be taken.
+  std::vector<uint64_t> writes = {enable + kEarly, start - 1, start};
+  for (uint64_t at = start + 1; at + 2 <= waits_until && at <= start + kSweep; ++at) {
+    writes.push_back(at);
+  }
+  for (const uint64_t late : {start + 4 * kSweep, start + 16 * kSweep}) {
+    if (late + 2 <= waits_until) {
+      writes.push_back(late);
+    }
+  }
+  for (const uint64_t at : writes) {
+    std::pair<int, int> taken{waiting + 1, waiting + 1};
+    if (at == start) {
+      taken = {waiting + 1, waiting + 2};
+    } else if (at > start) {
+      taken = {waiting + 2, waiting + 2};
+    }
+    DisableOutcome out;
+    replay(env, fmt("ENABLE cleared at %s from job %d starting", edge_text(at, start).c_str(),
+                    waiting),
+           disable_scenario(specs, Probe::kWrite, at, taken, out));
+  }
+}
+
+// A long job runs and an invalid descriptor waits for its record, with two jobs behind
+void disable_waits_for_records(Env& env) {
+  constexpr int kEarly = 64;
+  std::vector<JobSpec> specs;
+  specs.push_back(job_shape(2, 2, 4, 4, static_cast<int>(env.rng.below(kNumPrb - 3)), 3));
+  specs[0].irq = true;
+  specs.push_back(job_shape(2, 2, 2, 1, 0, 0));
+  specs.push_back(small_spec(env));
+  specs.push_back(small_spec(env));
+
+  DisableOutcome probe;
+  if (!replay(env, "probe of the invalid descriptor with ENABLE kept set",
+              disable_scenario(specs, Probe::kNone, 0, {0, 0}, probe))) {
+    return;
+  }
+  const uint64_t post = probe.post;
+  env.log.info(fmt("the first record is posted at cycle %llu, %llu cycles after ENABLE",
+                   static_cast<unsigned long long>(post),
+                   static_cast<unsigned long long>(post - probe.enable)));
+  DisableOutcome out;
+  if (!replay(env, "STATUS read while the invalid descriptor waits",
+              disable_scenario(specs, Probe::kRead, probe.enable + kEarly, {0, 0}, out))) {
+    return;
+  }
+  if (status_desc_level(out.status) != 3 || status_jobs_active(out.status) != 1) {
+    env.log.error(fmt("STATUS reads 0x%08x %d cycles after ENABLE, expected one job started and "
+                      "three descriptors queued",
+                      out.status, kEarly));
+    return;
+  }
+
+  // The invalid descriptor is taken and the two behind it stay queued
+  for (const uint64_t at : {probe.enable + kEarly, post - 1, post}) {
+    replay(env, fmt("ENABLE cleared at %s from the first posting", edge_text(at, post).c_str()),
+           disable_scenario(specs, Probe::kWrite, at, {2, 2}, out));
+  }
+}
+
+}  // namespace
+
+TB_TEST(meet_disable_waiting, 20000000) {
+  env.log.info("a descriptor waiting for a free job slot");
+  disable_waits_for_slot(env);
+  env.log.info("an invalid descriptor waiting for the record ahead of it");
+  disable_waits_for_records(env);
+}
+
+// DESC window write with 16 descriptors queued, in the cycle a FLUSHED or
+// INVALID_DESCRIPTOR record is posted or a queued job starts
+
+namespace {
+
+enum class Head { kFlushed, kInvalid, kStart };
+
+void window_meets_head(Env& env, Head head) {
+  const uint32_t command = head == Head::kFlushed ? kCtrlFlush : kCtrlEnable;
+  std::vector<JobSpec> specs;
+  for (int entry = 0; entry < kQueueEntries; ++entry) {
+    specs.push_back(job_shape(entry % 2 ? 1 : 2, 1, 2, 1,
+                              static_cast<int>(env.rng.below(kNumPrb)), 1));
+  }
+  if (head == Head::kInvalid) {
+    specs[0].prb_count = 0;
+  }
+
+  // One run: nothing, a STATUS read or a DESC0 write with the access phase in cycle `at`.
+  // The window is pushed again once the queue has drained, and the record's tag shows
+  // whether the write reached it.
+  struct Outcome {
+    uint64_t command = 0;
+    uint64_t post = 0;
+    uint32_t status = 0;
+  };
+  auto scenario = [&](Probe probe, uint64_t at, bool landed, Outcome& out) {
+    return [&specs, &out, probe, at, landed, command, head](Env& run) {
+      run.strict_levels = true;
+      run.write(kRegIrqEnable, kIrqDone);
+      std::vector<int> jobs;
+      for (const JobSpec& spec : specs) {
+        jobs.push_back(add_placed(run, spec));
+      }
+      for (const int job : jobs) {
+        run.push(job);
+        if (head == Head::kFlushed) {
+          run.jobs[job].expected_status = oyx::kStatusFlushed;
+        }
+      }
+      const JobSpec last = run.jobs[jobs.back()].spec;
+      JobSpec retagged = last;
+      retagged.tag = static_cast<uint16_t>(last.tag ^ 0x00FF);
+      const int kept = run.add_job(last, false);
+      const int written = run.add_job(retagged, false);
+
+      IrqWatch watch(run);
+      run.write(kRegCtrl, command);
+      out.command = run.cycle() - 1;
+      if (probe == Probe::kRead) {
+        out.status = read_at(run, at, kRegStatus);
+      } else if (probe == Probe::kWrite) {
+        bool slverr = false;
+        write_at(run, at, kRegDescBase, run.jobs[written].words[0], &slverr);
+        if (slverr || run.apb.waited() != 0) {
+          run.log.error(fmt("DESC0 write with 16 descriptors queued: PSLVERR %d, %d wait "
+                            "states, expected neither",
+                            slverr ? 1 : 0, run.apb.waited()));
+        }
+      }
+      if (head != Head::kStart) {
+        out.post = watch.wait(kTimeout, "first record");
+      }
+      run.wait_all(kTimeout * 4, "queued descriptors");
+      if (probe != Probe::kWrite) {
+        return;
+      }
+
+      // Push the window unchanged
+      const int expected = landed ? written : kept;
+      run.log.info(fmt("pushing the window, expecting tag 0x%04x (write %s); the other tag is "
+                       "0x%04x",
+                       run.jobs[expected].spec.tag, landed ? "taken" : "ignored",
+                       run.jobs[landed ? kept : written].spec.tag));
+      run.write(kRegCtrl, kCtrlEnable);
+      run.push(expected, true, false);
+      run.wait_all(kTimeout, "job pushed from the window");
+    };
+  };
+
+  const char* name = head == Head::kFlushed  ? "first FLUSHED record"
+                     : head == Head::kInvalid ? "first INVALID_DESCRIPTOR record"
+                                              : "first start";
+  Outcome probe;
+  if (!replay(env, fmt("probe of the %s", name), scenario(Probe::kNone, 0, false, probe))) {
+    return;
+  }
+  const uint64_t first = probe.command + 2;
+
+  // Find the start from STATUS reads, one run per cycle
+  uint64_t event = probe.post;
+  if (head == Head::kStart) {
+    uint64_t last_full = 0;
+    for (uint64_t at = first; at < first + 16 && event == 0; ++at) {
+      Outcome out;
+      if (!replay(env, fmt("STATUS read at %s from the CTRL write",
+                           edge_text(at, probe.command).c_str()),
+                  scenario(Probe::kRead, at, false, out))) {
+        return;
+      }
+      if (status_desc_level(out.status) == kQueueEntries) {
+        last_full = at;
+      } else if (last_full + 1 == at) {
+        event = at - 2;
+      }
+    }
+    if (event == 0) {
+      env.log.info("the first job starts before a read can follow the CTRL write");
+      event = probe.command + 1;
+    }
+  }
+  env.log.info(fmt("CTRL written at cycle %llu, %s at cycle %llu",
+                   static_cast<unsigned long long>(probe.command), name,
+                   static_cast<unsigned long long>(event)));
+
+  // Check DESC_LEVEL in the setup cycles of the event and the one after
+  for (const uint64_t at : {event + 1, event + 2}) {
+    Outcome out;
+    if (at < first) {
+      continue;
+    }
+    if (!replay(env, fmt("STATUS read at %s from the %s", edge_text(at, event).c_str(), name),
+                scenario(Probe::kRead, at, false, out))) {
+      return;
+    }
+    const int level = status_desc_level(out.status);
+    const int cmpl = status_cmpl_level(out.status);
+    const bool before = at == event + 1;
+    env.log.info(fmt("STATUS read at %s from the %s: DESC_LEVEL %d, JOBS_ACTIVE %d, "
+                     "CMPL_LEVEL %d",
+                     edge_text(at, event).c_str(), name, level, status_jobs_active(out.status),
+                     cmpl));
+    const bool right = before ? level == kQueueEntries
+                              : level == kQueueEntries - 1 &&
+                                    cmpl == (head == Head::kStart ? 0 : 1);
+    if (!right) {
+      env.log.error(fmt("STATUS with its setup cycle at %s from the %s reads 0x%08x",
+                        edge_text(at - 1, event).c_str(), name, out.status));
+    }
+  }
+
+  // DESC_LEVEL is 16 up to the setup cycle of the event, so only a posted record lets the
+  // write in that cycle through
+  for (uint64_t at = event - 1; at <= event + 2; ++at) {
+    if (at < first) {
+      env.log.info(fmt("a write with its setup cycle at %s from the %s cannot follow the "
+                       "CTRL write",
+                       edge_text(at - 1, event).c_str(), name));
+      continue;
+    }
+    const bool landed = at - 1 > event || (at - 1 == event && head != Head::kStart);
+    Outcome out;
+    replay(env, fmt("DESC0 written with its setup cycle at %s from the %s",
+                    edge_text(at - 1, event).c_str(), name),
+           scenario(Probe::kWrite, at, landed, out));
+  }
+}
+
+}  // namespace
+
+TB_TEST(meet_window_full_post, 8000000) {
+  env.log.info("16 descriptors flushed while disabled");
+  window_meets_head(env, Head::kFlushed);
+  env.log.info("16 descriptors queued behind an invalid one, then ENABLE");
+  window_meets_head(env, Head::kInvalid);
+  env.log.info("16 valid descriptors queued, then ENABLE");
+  window_meets_head(env, Head::kStart);
+}
 
 }  // namespace tb
