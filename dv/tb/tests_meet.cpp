@@ -999,6 +999,7 @@ void disable_waits_for_slot(Env& env) {
   constexpr int kBefore = 3;
   constexpr int kAfter = 8;
   constexpr int kSweep = 16;
+  constexpr uint64_t kReadOut = 9;
   const int waiting = kMaxJobsActive;
   std::vector<JobSpec> specs;
   specs.push_back(job_shape(1, 1, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1));
@@ -1088,8 +1089,8 @@ void disable_waits_for_slot(Env& env) {
   }
 
   // Clear ENABLE while job 4 waits, in the cycle it starts, and in every cycle of the sweep
-  // while job 5 waits. In the start cycle itself the next job is not yet waiting, so it may
-  // or may not be taken.
+  // while job 5 waits. Job 5 is offered, and so taken, only once it has been read out of the
+  // queue, 9 cycles after job 4 starts. In the start cycle itself either outcome is allowed.
   std::vector<uint64_t> writes = {enable + kEarly, start - 1, start};
   for (uint64_t at = start + 1; at + 2 <= waits_until && at <= start + kSweep; ++at) {
     writes.push_back(at);
@@ -1103,7 +1104,7 @@ void disable_waits_for_slot(Env& env) {
     std::pair<int, int> taken{waiting + 1, waiting + 1};
     if (at == start) {
       taken = {waiting + 1, waiting + 2};
-    } else if (at > start) {
+    } else if (at > start + kReadOut) {
       taken = {waiting + 2, waiting + 2};
     }
     DisableOutcome out;
