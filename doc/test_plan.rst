@@ -329,6 +329,10 @@ Resets
      - ``reg_reset_first_cycle``, ``reset_mid_job``,
        ``reset_mid_write_burst``, ``reset_mid_read_burst``
      - ``apb_first_cycle_after_reset``
+   * - An APB access whose setup cycle falls in reset and whose access phase
+       is held past it (PSLVERR, no effect)
+     - ``reg_reset_held_access``
+     -
    * - Soft reset in mid-traffic
      - ``soft_reset_mid_job``, ``soft_reset_four_jobs``
      - ``soft_reset_with_traffic``, ``soft_reset_clear``
@@ -390,6 +394,17 @@ then replays the run with the other request placed around that cycle.
    * - ABORT or SOFT_RESET in the cycle a job starts
      - ``meet_abort_start``, ``meet_soft_reset_start``
      - ``meet_abort_start``, ``meet_soft_reset_start``
+   * - FLUSH in the cycle a job starts
+     - ``meet_flush_start``
+     -
+   * - ENABLE cleared while a descriptor waits for a job slot or for the
+       records ahead of it
+     - ``meet_disable_waiting``
+     -
+   * - A DESC window write with 16 descriptors queued, in the cycle a
+       FLUSHED or INVALID_DESCRIPTOR record is posted
+     - ``meet_window_full_post``
+     -
    * - Several clients requesting the reciprocal unit
      - Many job tests, among them ``mix_shapes``, ``mix_random_jobs`` and
        ``perf_slot``
