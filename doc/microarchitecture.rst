@@ -277,13 +277,15 @@ answered with its record. Two command generators follow the started jobs in
 order: the pair side issues the H and noise commands of each task and one
 pair command to aug, and the IQ side issues one command per PRB and symbol.
 Both step their addresses by the descriptor's strides. The pair side stays at
-most two pairs ahead of the QR engine, and the IQ side stays behind the PRBs
-that the pair side has covered.
+most two pairs ahead of the bank grants of the QR engine. The IQ side is held
+back only by the IQ buffer credits in the DMA.
 
 A kill latches the first cause of the slot. The pair side then issues
 pairs, with their reads marked killed, until it has covered every PRB whose
 IQ was requested, and a last dataless pair that carries the end-of-job
-marker. A job is complete when pack has reported its marker and, one cycle
+marker. The IQ side marks its remaining commands killed, finishes the PRB it
+has started, and then goes on only through the PRBs that the pair side has
+covered. A job is complete when pack has reported its marker and, one cycle
 later, the DMA reports the slot idle. The record is then formed and posted
 in push order.
 
@@ -316,10 +318,8 @@ real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
 part is k1 - k3 and the imaginary part k1 + k2. The 17-bit sums are formed in
 the stage before the products, a + b once per antenna for both layers and
 d - c and c + d once per coefficient, so the 16 complex products take 48
-multipliers of 16 x 17 bits. Every step is exact, and the result is the same
-integer as with four multipliers. With four multipliers per product, make
-synth with SYNTH_UNIT=oyx_eq gave 135,790 standard cells and 17,047 um2, so
-the three-multiplier form saves 16% of the cells and 13% of the cell area.
+multipliers of 16 x 17 bits instead of 64. Every step is exact, and the
+result is the same integer as with four multipliers.
 
 No stage behind the issue stage can stall, so no RAM read is ever
 repeated. An item is issued only while fewer than 9 items are counted between
@@ -532,22 +532,21 @@ if its write-back is still in flight. A pass 1 starts at least 3 cycles after
 the previous pass 1 ended, because the lanes share their accumulators.
 
 The Lanes parameter of oyx_qrd sets the number of lanes and the width of the
-register file, and its default of 8 is the product. A layout at reduced size
-sets it lower, for example Lanes = 4 through VERILOG_TOP_PARAMS, and then
-takes jobs with N up to Lanes only. The columns without a lane read as zero.
-make -C dv/unit/qrd test LANES=4 runs the unit testbench on that build with
-N limited to 4.
+register file, and its default of 8 is the product. A build with fewer lanes
+takes jobs with N up to Lanes only, and the columns without a lane read as
+zero. make pnr lays out oyx_qrd with Lanes = 2, which syn/config.mk sets for
+that unit. make -C dv/unit/qrd test LANES=4 runs the unit testbench on a
+four-lane build with N limited to 4.
 
 An 8 x 8 pair takes 560 lane cycles: 400 pass rows, 144 filter rows and 16
-coefficient cycles. The unit testbench measures 561 cycles per pair with rows
-and banks always ready. busy_o is high from the first pass of a task until
-its pair has read its last filter row.
+coefficient cycles. busy_o is high from the first pass of a task until its
+pair has read its last filter row.
 
 Filter formation
 ~~~~~~~~~~~~~~~~
 
-oyx_filt accepts a layer on layer_valid_i when one of its eight layer slots
-is free. qrd raises layer_valid_i only when layer_ready_o is high, and the
+oyx_filt has eight layer slots, used in turn, and accepts a layer on
+layer_valid_i when the next slot is free. qrd raises layer_valid_i only when layer_ready_o is high, and the
 lane products of the layer follow 6 cycles after each read: one hold beat,
 then M stream beats with their row index. The products cannot be stalled.
 
@@ -748,8 +747,8 @@ value.
 Cycle budget
 ------------
 
-The QR engine takes 561 cycles for an 8 x 8 pair in the dv/unit/qrd
-testbench, against 640 in the budget. The equalizer takes 585 cycles per
+The QR engine takes 561 cycles for an 8 x 8 pair with rows and banks always
+ready (make -C dv/unit/qrd test), against 640 in the budget. The equalizer takes 585 cycles per
 8 x 8 PRB with two occasions, so it sets the pace of the slot job, and the QR
 engine waits on the bank ping-pong for the rest. The slot job
 (make test, test perf_slot, under the acceptance profile of random latency
@@ -783,11 +782,10 @@ results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
    * - Synthesis of oyx_eq alone
      - SYNTH_UNIT=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make synth
    * - Layout of oyx_eq
-     - PNR_UNITS=oyx_eq PNR_MAX_CELLS=70000 VERILOG_TOP_PARAMS="LayersPerCycle 1" make pnr
+     - PNR_UNITS=oyx_eq PNR_MAX_CELLS=70000 make pnr
 
-The flow passes VERILOG_TOP_PARAMS to the slang frontend as a top-level
-parameter override. slang ignores an override that names no parameter of the
-top module, so in a make pnr run of several units only oyx_eq is reduced.
+make pnr sets LayersPerCycle to 1 for oyx_eq in syn/config.mk, and make
+synth keeps the product size unless VERILOG_TOP_PARAMS is given.
 
 make synth with SYNTH_UNIT=oyx_eq gives the figures below at the slow
 corner before placement. The four IQ buffer macros (1,124 um2) are not in
@@ -809,12 +807,9 @@ the cell area.
      - 8,777
      - +823
 
-The reduced equalizer is still about 6,500 cells above the 60,000 that one
-layout on the reference machine can take, and above the default 40,000-cell
-limit of make pnr, which is why the layout setting above raises
-PNR_MAX_CELLS. The next step would halve the antennas the array takes per
-cycle and accumulate two beats per layer. The sample select, the output FIFO
-and the item pipeline do not shrink with either setting.
+The reduced equalizer is above the default 40,000-cell limit of make pnr,
+so its layout setting raises PNR_MAX_CELLS. The sample select, the output
+FIFO and the item pipeline do not shrink with either setting.
 
 On the reduced harness, 38 of the 39 tests of the top, wide, corner,
 recovery and slot groups of dv/tb/tests.txt, other than the three sat_*
