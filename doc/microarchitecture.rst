@@ -372,9 +372,9 @@ item every two cycles, which is half the rate that the equalizer reaches at
 N = 8. On a testbench built with DemapLayers = 1
 (make -C dv/tb build BUILD=$PWD/build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
 the perf_slot job takes 318,089 cycles against the limit of 184,000, so the
-reduced size serves layout only. At the top level you set it through the DemapLayers parameter of
-oyx_top, which reaches only oyx_demap. For a layout of the unit alone, the
-flow takes it from VERILOG_TOP_PARAMS, for example
+reduced size serves layout only. At the top level you set it through the
+DemapLayers parameter of oyx_top, which reaches only oyx_demap. For a layout
+of the unit alone, the flow takes it from VERILOG_TOP_PARAMS, for example
 PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
 
 The table gives the demapper synthesized alone with
@@ -799,9 +799,9 @@ the cell area.
      - Cell area (um2)
      - Worst setup slack (ps)
    * - 2
-     - 114,504
-     - 14,858
-     - +758
+     - 114,412
+     - 14,876
+     - +658
    * - 1
      - 66,478
      - 8,777
