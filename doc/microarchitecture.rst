@@ -803,9 +803,9 @@ the cell area.
      - 14,876
      - +658
    * - 1
-     - 66,478
-     - 8,777
-     - +823
+     - 66,292
+     - 8,771
+     - +792
 
 The reduced equalizer is above the default 40,000-cell limit of make pnr,
 so its layout setting raises PNR_MAX_CELLS. The sample select, the output
