@@ -371,8 +371,8 @@ items still take one cycle. The demapper then keeps up with one two-layer
 item every two cycles, which is half the rate that the equalizer reaches at
 N = 8. On a testbench built with DemapLayers = 1
 (make -C dv/tb build BUILD=$PWD/build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
-the perf_slot job takes 318,089 cycles against the limit of 184,000, so the
-reduced size serves layout only. At the top level you set it through the
+the slot job of test perf_slot takes 318,235 cycles against the limit of
+184,000, so the reduced size serves layout only. At the top level you set it through the
 DemapLayers parameter of oyx_top, which reaches only oyx_demap. For a layout
 of the unit alone, the flow takes it from VERILOG_TOP_PARAMS, for example
 PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
@@ -811,9 +811,8 @@ The reduced equalizer is above the default 40,000-cell limit of make pnr,
 so its layout setting raises PNR_MAX_CELLS. The sample select, the output
 FIFO and the item pipeline do not shrink with either setting.
 
-On the reduced harness, 38 of the 39 tests of the top, wide, corner,
-recovery and slot groups of dv/tb/tests.txt, other than the three sat_*
-tests, pass bit-exact. The sat_* tests have not been run at this setting.
+On the reduced harness, 41 of the 42 tests of the top, wide, corner,
+recovery and slot groups of dv/tb/tests.txt pass bit-exact.
 err_slot_8x8_last_write reaches its 250,000-cycle watchdog before the write
-error that it waits for, because the slot job takes 318,268 cycles at this
+error that it waits for, because the slot job takes 318,389 cycles at this
 setting (test perf_slot).
