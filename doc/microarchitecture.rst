@@ -372,9 +372,10 @@ item every two cycles, which is half the rate that the equalizer reaches at
 N = 8. On a testbench built with DemapLayers = 1
 (make -C dv/tb build BUILD=$PWD/build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
 the slot job of test perf_slot takes 318,235 cycles against the limit of
-184,000, so the reduced size serves layout only. At the top level you set it through the
-DemapLayers parameter of oyx_top, which reaches only oyx_demap. For a layout
-of the unit alone, the flow takes it from VERILOG_TOP_PARAMS, for example
+184,000, so the reduced size serves layout only. At the top level you set it
+through the DemapLayers parameter of oyx_top, which reaches only oyx_demap.
+For a layout of the unit alone, the flow takes it from VERILOG_TOP_PARAMS,
+for example
 PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
 
 The table gives the demapper synthesized alone with
@@ -546,9 +547,10 @@ Filter formation
 ~~~~~~~~~~~~~~~~
 
 oyx_filt has eight layer slots, used in turn, and accepts a layer on
-layer_valid_i when the next slot is free. qrd raises layer_valid_i only when layer_ready_o is high, and the
-lane products of the layer follow 6 cycles after each read: one hold beat,
-then M stream beats with their row index. The products cannot be stalled.
+layer_valid_i when the next slot is free. qrd raises layer_valid_i only when
+layer_ready_o is high, and the lane products of the layer follow 6 cycles
+after each read: one hold beat, then M stream beats with their row index.
+The products cannot be stalled.
 
 .. list-table::
    :header-rows: 1
@@ -748,12 +750,12 @@ Cycle budget
 ------------
 
 The QR engine takes 561 cycles for an 8 x 8 pair with rows and banks always
-ready (make -C dv/unit/qrd test), against 640 in the budget. The equalizer takes 585 cycles per
-8 x 8 PRB with two occasions, so it sets the pace of the slot job, and the QR
-engine waits on the bank ping-pong for the rest. The slot job
-(make test, test perf_slot, under the acceptance profile of random latency
-up to 200 cycles and 25% ready gaps) runs in about 161,000 cycles against
-184,000.
+ready (make -C dv/unit/qrd test), against 640 in the budget. The equalizer
+takes 585 cycles per 8 x 8 PRB with two occasions, so it sets the pace of the
+slot job, and the QR engine waits on the bank ping-pong for the rest. The
+slot job (make test, test perf_slot, under the acceptance profile of random
+latency up to 200 cycles and 25% ready gaps) runs in about 161,000 cycles
+against 184,000.
 
 
 Reduced equalizer for layout
