@@ -173,6 +173,20 @@ void AxiSlave::attach_beat(WriteBurst& burst, const WriteBeat& beat, uint64_t cy
   }
 }
 
+uint64_t AxiSlave::response_wait(uint64_t cycle) const {
+  if (b_active_) {
+    return 0;
+  }
+  if (writes_.empty()) {
+    return UINT64_MAX;
+  }
+  const WriteBurst& head = writes_.front();
+  if (static_cast<int>(head.beats.size()) != head.len + 1) {
+    return static_cast<uint64_t>(profile.write_latency_min);
+  }
+  return head.resp_at > cycle ? head.resp_at - cycle : 0;
+}
+
 void AxiSlave::accept_write(const AddrSnapshot& request, uint64_t cycle) {
   check_address("AW", request, false);
   WriteBurst burst{request.id, request.addr, request.len, {}, 0, kRespOkay};

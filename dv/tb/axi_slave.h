@@ -108,6 +108,11 @@ class AxiSlave {
 
   int reads_outstanding() const { return reads_outstanding_; }
   int writes_outstanding() const { return static_cast<int>(writes_.size()); }
+
+  // Cycles before the oldest write burst can be answered; a burst still
+  // waiting for beats needs at least the lowest write latency
+  uint64_t response_wait(uint64_t cycle) const;
+
   bool idle() const { return reads_outstanding_ == 0 && writes_.empty() && early_beats_.empty(); }
 
  private:

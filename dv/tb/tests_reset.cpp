@@ -527,6 +527,9 @@ namespace {
 
 enum class KillCause { kAbort, kReadError };
 
+// Cycles from the start of a CTRL write to the end of its access phase, with margin
+constexpr uint64_t kAbortWriteCycles = 4;
+
 struct KillTraffic {
   bool killed = false;
   uint64_t kill_cycle = 0;
@@ -603,13 +606,15 @@ void kill_with_queued_writes(Env& env, KillCause cause) {
     env.push(next);
   }
 
-  // Abort once 8 bursts are outstanding and reads are still to come
+  // Abort once 8 bursts are outstanding and reads are still to come. No
+  // response may be due before the CTRL write ends, or the count drops under it.
   if (abort) {
     wait_for(
         env,
         [&env, traffic]() {
           return traffic->bursts_before >= 12 && env.axi.writes_outstanding() == 8 &&
-                 env.axi.reads_outstanding() > 0;
+                 env.axi.reads_outstanding() > 0 &&
+                 env.axi.response_wait(env.cycle()) > kAbortWriteCycles;
         },
         kTimeout, "8 write bursts outstanding in mid-job");
     env.write(kRegCtrl, kCtrlEnable | kCtrlAbort);
