@@ -120,7 +120,7 @@ Use cases
        ``err_write_llr``, ``err_write_sinr``, ``abort_mid_job``,
        ``abort_enabled``, ``abort_before_issue``, ``invalid_each_rule``,
        ``reset_mid_job``, ``kill_queued_writes_abort``,
-       ``kill_queued_writes_read_error``
+       ``kill_queued_writes_read_error``, ``mix_random_recovery``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
        ``abort_with_jobs``, ``kill_with_writes_outstanding``

@@ -289,11 +289,32 @@ int Env::check_job_memory(int index, const std::string& when) {
   return mismatches;
 }
 
+void Env::expect_either(int index, int status, int alternative) {
+  Job& job = jobs[index];
+  const bool killed = status != oyx::kStatusOk && status != oyx::kStatusFlushed;
+  job.expected_status = status;
+  job.undefined_output = killed;
+  job.fail_addr_from_bus = false;
+  job.alternative_status = alternative;
+}
+
 void Env::compare_record(Job& job, const uint32_t words[8]) {
   const oyx::Record& expected = job.expected;
   const uint32_t tag = words[0] & 0xFFFF;
   const int status = static_cast<int>((words[0] >> 16) & 0xF);
   const std::string name = fmt("record of job %s", job.spec.describe().c_str());
+
+  // Settle a job with two accepted statuses on the one its record shows
+  if (job.alternative_status >= 0) {
+    const int index = static_cast<int>(&job - jobs.data());
+    if (status == job.alternative_status) {
+      expect_either(index, job.alternative_status, job.expected_status);
+    }
+    job.alternative_status = -1;
+    if (job.expected_status == oyx::kStatusOk) {
+      check_job_memory(index, "record popped");
+    }
+  }
   if (tag != job.spec.tag || status != job.expected_status || (words[0] >> 20) != 0) {
     log.error(fmt("%s: word 0 is 0x%08x, expected tag 0x%04x status %d", name.c_str(), words[0],
                   job.spec.tag, job.expected_status));
@@ -376,7 +397,8 @@ int Env::observe() {
   // Records are posted in push order, so the first `level` jobs are complete
   for (; visible_ < level; ++visible_) {
     const int index = order_[visible_];
-    if (jobs[index].expected_status == oyx::kStatusOk && !jobs[index].undefined_output) {
+    if (jobs[index].expected_status == oyx::kStatusOk && !jobs[index].undefined_output &&
+        jobs[index].alternative_status < 0) {
       check_job_memory(index, "record visible");
     }
   }

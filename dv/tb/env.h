@@ -96,6 +96,9 @@ struct Job {
   bool undefined_output = false;
   // FAIL_ADDR of an AXI error is taken from the first error response in the job's window
   bool fail_addr_from_bus = false;
+  // A second status the record may carry, when a kill and the job's own start
+  // or post can fall on either side of one another; -1 for none
+  int alternative_status = -1;
   uint32_t record[8] = {};
   uint64_t pop_cycle = 0;
 };
@@ -167,6 +170,9 @@ class Env {
   std::string state();
   void wait_all(uint64_t timeout, const std::string& what);
   int pending() const { return static_cast<int>(order_.size()); }
+
+  // Accept either of two statuses in the job's record; the memory check waits for the record
+  void expect_either(int job, int status, int alternative);
 
   // Expect a job to be killed with a status; its LLR and SINR bytes become undefined
   void expect_killed(int job, int status) {

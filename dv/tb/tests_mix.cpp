@@ -35,6 +35,26 @@ int random_start(Env& env, int count) {
   return static_cast<int>(env.rng.below(static_cast<uint64_t>(kNumPrb - count + 1)));
 }
 
+// Draw everything but the shape of a job of the random mix
+void draw_mix_job(Env& env, JobSpec& spec) {
+  spec.qm = random_qm(env);
+  spec.s = static_cast<int>(env.rng.range(1, 14));
+  spec.two_occ = spec.s > 1 && env.rng.chance(0.5);
+  spec.split = spec.two_occ ? static_cast<int>(env.rng.range(1, spec.s - 1)) : 0;
+  const double size = env.rng.uniform();
+  spec.prb_count = static_cast<int>(size < 0.7   ? env.rng.range(1, 6)
+                                    : size < 0.9 ? env.rng.range(7, 20)
+                                                 : env.rng.range(21, 40));
+  spec.prb_start = random_start(env, spec.prb_count);
+  spec.snr_db = static_cast<double>(env.rng.range(0, 30));
+  spec.zero_noise = env.rng.chance(0.1);
+  spec.level_shift = static_cast<int>(env.rng.below(6));
+  const double channel = env.rng.uniform();
+  spec.channel = channel < 0.7   ? Channel::kRayleigh
+                 : channel < 0.9 ? Channel::kCorrelated
+                                 : Channel::kEqualColumns;
+}
+
 }  // namespace
 
 // Jobs whose only task is singular: all-zero H and zero noise
@@ -206,22 +226,7 @@ TB_TEST(mix_random_jobs, 20000000) {
     const int squares[4] = {2, 3, 4, 8};
     spec.m = count < 4 ? squares[count] : static_cast<int>(env.rng.range(1, 8));
     spec.n = count < 4 ? spec.m : static_cast<int>(env.rng.range(1, spec.m));
-    spec.qm = random_qm(env);
-    spec.s = static_cast<int>(env.rng.range(1, 14));
-    spec.two_occ = spec.s > 1 && env.rng.chance(0.5);
-    spec.split = spec.two_occ ? static_cast<int>(env.rng.range(1, spec.s - 1)) : 0;
-    const double size = env.rng.uniform();
-    spec.prb_count = static_cast<int>(size < 0.7   ? env.rng.range(1, 6)
-                                      : size < 0.9 ? env.rng.range(7, 20)
-                                                   : env.rng.range(21, 40));
-    spec.prb_start = random_start(env, spec.prb_count);
-    spec.snr_db = static_cast<double>(env.rng.range(0, 30));
-    spec.zero_noise = env.rng.chance(0.1);
-    spec.level_shift = static_cast<int>(env.rng.below(6));
-    const double channel = env.rng.uniform();
-    spec.channel = channel < 0.7   ? Channel::kRayleigh
-                   : channel < 0.9 ? Channel::kCorrelated
-                                   : Channel::kEqualColumns;
+    draw_mix_job(env, spec);
     specs.push_back(spec);
   }
   for (size_t index = specs.size() - 1; index > 0; --index) {
@@ -230,6 +235,270 @@ TB_TEST(mix_random_jobs, 20000000) {
   run_job_list(env, specs, "random job mix");
 }
 
+// Random mix with one AXI error, abort, soft reset or reset at a random point
+
+namespace {
+
+enum class Upset { kReadError, kWriteError, kAbort, kSoftReset, kReset };
+
+const char* upset_name(Upset upset) {
+  switch (upset) {
+    case Upset::kReadError:
+      return "read error";
+    case Upset::kWriteError:
+      return "write error";
+    case Upset::kAbort:
+      return "abort";
+    case Upset::kSoftReset:
+      return "soft reset";
+    default:
+      return "reset";
+  }
+}
+
+// Put an error response on one random input item of a job
+ErrorRange random_read_error(Env& env, const JobSpec& spec) {
+  const uint32_t prb = static_cast<uint32_t>(spec.prb_start + env.rng.below(spec.prb_count));
+  uint32_t addr = 0;
+  switch (env.rng.below(3)) {
+    case 0: {
+      const uint32_t occ = static_cast<uint32_t>(env.rng.below(spec.two_occ ? 2 : 1));
+      const uint32_t bytes = static_cast<uint32_t>(spec.m * spec.n * 4);
+      addr = spec.h_base + prb * spec.h_prb_stride + occ * spec.h_occ_stride +
+             32 * static_cast<uint32_t>(env.rng.below((bytes + 31) / 32));
+      break;
+    }
+    case 1:
+      addr = spec.noise_base + prb * spec.noise_prb_stride;
+      break;
+    default: {
+      const uint32_t sym = static_cast<uint32_t>(env.rng.below(spec.s));
+      const uint32_t bytes = static_cast<uint32_t>(kRePerPrb * iq_pitch(spec.m) * 4);
+      addr = spec.iq_base + sym * spec.iq_sym_stride + prb * spec.iq_prb_stride +
+             32 * static_cast<uint32_t>(env.rng.below(bytes / 32));
+      break;
+    }
+  }
+  const uint8_t resp = env.rng.chance(0.5) ? kRespSlverr : kRespDecerr;
+  return ErrorRange{addr, addr, resp, true, false};
+}
+
+// Put an error response on one random byte of an LLR block or SINR report of a job
+ErrorRange random_write_error(Env& env, const JobSpec& spec) {
+  const uint32_t prb = static_cast<uint32_t>(spec.prb_start + env.rng.below(spec.prb_count));
+  uint32_t addr = 0;
+  if (env.rng.chance(0.8)) {
+    const uint32_t sym = static_cast<uint32_t>(env.rng.below(spec.s));
+    addr = spec.llr_base + sym * spec.llr_sym_stride + prb * spec.llr_prb_stride +
+           static_cast<uint32_t>(env.rng.below(llr_block_bytes(spec)));
+  } else {
+    const uint32_t occ = static_cast<uint32_t>(env.rng.below(spec.two_occ ? 2 : 1));
+    addr = spec.sinr_base + prb * spec.sinr_prb_stride + 16 * occ +
+           static_cast<uint32_t>(env.rng.below(2 * spec.n));
+  }
+  const uint8_t resp = env.rng.chance(0.5) ? kRespSlverr : kRespDecerr;
+  return ErrorRange{addr, addr, resp, false, true};
+}
+
+// Jobs that ABORT or SOFT_RESET may or may not reach, in push order
+struct KillWindow {
+  std::vector<int> started;
+  std::vector<int> queued;
+  int posted_between = 0;
+};
+
+// Write ABORT or SOFT_RESET between two STATUS reads. A job started at the
+// first read is killed unless it posts before the write, and with ENABLE kept
+// a queued job is killed if it starts before the write, so those jobs accept
+// both statuses and the order checks below bound them.
+KillWindow kill_now(Env& env, bool soft_reset, bool keep_enable,
+                    const std::vector<int>& order) {
+  if (!keep_enable) {
+    env.write(kRegCtrl, 0);
+  }
+  const uint32_t before = env.read(kRegStatus);
+  const uint32_t command = soft_reset ? kCtrlSoftReset : kCtrlAbort;
+  env.write(kRegCtrl, command | (keep_enable ? kCtrlEnable : 0));
+  const uint32_t after = env.read(kRegStatus);
+
+  const int posted = status_cmpl_level(before);
+  const int active = status_jobs_active(before);
+  const int kill_status = soft_reset ? oyx::kStatusSoftReset : oyx::kStatusAborted;
+  const int queue_status = soft_reset ? oyx::kStatusFlushed : oyx::kStatusOk;
+  KillWindow window;
+  window.posted_between = status_cmpl_level(after) - posted;
+  for (size_t position = static_cast<size_t>(posted); position < order.size(); ++position) {
+    const int job = order[position];
+    const bool started = static_cast<int>(position) < posted + active;
+    const bool in_transit = !started && position == static_cast<size_t>(posted + active) &&
+                            status_desc_level(before) + active + posted <
+                                static_cast<int>(order.size());
+    if (started) {
+      env.expect_either(job, kill_status, oyx::kStatusOk);
+      window.started.push_back(job);
+    } else if (keep_enable || in_transit) {
+      env.expect_either(job, queue_status, kill_status);
+      window.queued.push_back(job);
+    } else {
+      env.expect_either(job, queue_status, -1);
+    }
+  }
+  env.log.info(fmt("%s with ENABLE %s: STATUS 0x%08x before and 0x%08x after, %zu jobs started",
+                   soft_reset ? "SOFT_RESET" : "ABORT", keep_enable ? "kept" : "cleared", before,
+                   after, window.started.size()));
+  return window;
+}
+
+// Jobs that escaped the kill come first among the started ones, and jobs that
+// met it come first among the queued ones
+void check_kill_window(Env& env, const KillWindow& window, bool soft_reset) {
+  const int kill_status = soft_reset ? oyx::kStatusSoftReset : oyx::kStatusAborted;
+  int escaped = 0;
+  bool killed_seen = false;
+  for (const int job : window.started) {
+    const bool killed = env.jobs[job].expected_status == kill_status;
+    if (!killed && killed_seen) {
+      env.log.error(fmt("job %s escaped the kill behind a killed job",
+                        env.jobs[job].spec.describe().c_str()));
+    }
+    killed_seen = killed_seen || killed;
+    escaped += killed ? 0 : 1;
+  }
+  if (escaped > window.posted_between) {
+    env.log.error(fmt("%d started jobs escaped the kill, but only %d records were posted "
+                      "around it",
+                      escaped, window.posted_between));
+  }
+  int caught = 0;
+  bool spared_seen = false;
+  for (const int job : window.queued) {
+    const bool killed = env.jobs[job].expected_status == kill_status;
+    if (killed && spared_seen) {
+      env.log.error(fmt("queued job %s was killed behind a job that was not",
+                        env.jobs[job].spec.describe().c_str()));
+    }
+    spared_seen = spared_seen || !killed;
+    caught += killed ? 1 : 0;
+  }
+  if (caught + static_cast<int>(window.started.size()) - escaped > kMaxJobsActive) {
+    env.log.error(fmt("%d queued jobs were killed with %zu started, more than %d can be active",
+                      caught, window.started.size(), kMaxJobsActive));
+  }
+  env.log.info(fmt("kill: %d started jobs escaped it, %d queued jobs met it", escaped, caught));
+}
+
+}  // namespace
+
+TB_TEST(mix_random_recovery, 20000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+
+  // Draw and place the mix
+  const int count = static_cast<int>(env.rng.range(6, 12));
+  std::vector<JobSpec> specs;
+  for (int index = 0; index < count; ++index) {
+    JobSpec spec;
+    spec.m = static_cast<int>(env.rng.range(1, 8));
+    spec.n = static_cast<int>(env.rng.range(1, spec.m));
+    draw_mix_job(env, spec);
+    place(spec, env.next_window(), env.rng);
+    specs.push_back(spec);
+  }
+
+  // Choose the upset and its place
+  const Upset upset = static_cast<Upset>(env.rng.below(5));
+  const bool bus_error = upset == Upset::kReadError || upset == Upset::kWriteError;
+  const int target = static_cast<int>(env.rng.below(count - 1));
+  const bool keep_enable = env.rng.chance(0.5);
+  ErrorRange error{};
+  if (upset == Upset::kReadError) {
+    error = random_read_error(env, specs[target]);
+  } else if (upset == Upset::kWriteError) {
+    error = random_write_error(env, specs[target]);
+  }
+  if (bus_error) {
+    env.axi.add_error(error);
+    env.log.info(fmt("%s %s at 0x%08x in job %d of %d (%s)",
+                     error.resp == kRespSlverr ? "SLVERR" : "DECERR", upset_name(upset),
+                     error.low, target, count, specs[target].describe().c_str()));
+  }
+
+  // Add every job, so that the kill point can be drawn over the whole mix
+  std::vector<int> jobs;
+  uint64_t bytes = 0;
+  for (const JobSpec& spec : specs) {
+    jobs.push_back(env.add_job(spec));
+    bytes += env.jobs[jobs.back()].bytes.size();
+  }
+  if (bus_error) {
+    env.expect_killed(jobs[target], upset == Upset::kReadError ? oyx::kStatusAxiReadError
+                                                               : oyx::kStatusAxiWriteError);
+  }
+  const uint64_t trigger = env.rng.below(bytes / kBeatBytes + 1);
+  if (!bus_error) {
+    env.log.info(fmt("%s after %llu write beats of about %llu, ENABLE %s", upset_name(upset),
+                     static_cast<unsigned long long>(trigger),
+                     static_cast<unsigned long long>(bytes / kBeatBytes),
+                     keep_enable ? "kept" : "cleared"));
+  }
+
+  // Push back to back, keeping the queue topped up, and fire the kill on its beat
+  bool fired = bus_error;
+  KillWindow window;
+  std::vector<int> pushed;
+  size_t next = 0;
+  while (next < jobs.size() || !fired) {
+    if (!fired && !pushed.empty() &&
+        (env.axi.stats.write_beats >= trigger || (next == jobs.size() && env.pending() == 0))) {
+      fired = true;
+      if (upset == Upset::kReset) {
+        env.log.info(fmt("reset with %d descriptors due", env.pending()));
+        env.set_reset(true);
+        env.run(static_cast<uint64_t>(env.rng.range(1, 5)));
+        env.set_reset(false);
+        while (env.in_reset()) {
+          env.tick();
+        }
+        env.forget_pending();
+        env.write(kRegCtrl, kCtrlEnable);
+        continue;
+      }
+      const bool soft_reset = upset == Upset::kSoftReset;
+      std::vector<int> order;
+      for (const int job : pushed) {
+        if (!env.jobs[job].popped) {
+          order.push_back(job);
+        }
+      }
+      window = kill_now(env, soft_reset, keep_enable, order);
+      if (soft_reset) {
+        env.wait_all(kTimeout * count, "records of the soft reset");
+        wait_soft_reset_done(env);
+      }
+      env.write(kRegCtrl, kCtrlEnable);
+      continue;
+    }
+    if (next < jobs.size() && env.pending() < kQueueEntries - 1) {
+      env.log.info(fmt("push %s", env.jobs[jobs[next]].spec.describe().c_str()));
+      env.push(jobs[next]);
+      pushed.push_back(jobs[next]);
+      ++next;
+    } else {
+      env.poll();
+    }
+  }
+  env.wait_all(kTimeout * count, "random mix with an upset");
+  if (upset == Upset::kAbort || upset == Upset::kSoftReset) {
+    check_kill_window(env, window, upset == Upset::kSoftReset);
+  }
+  env.axi.clear_errors();
+
+  // A clean random job after the upset
+  JobSpec last;
+  last.m = static_cast<int>(env.rng.range(1, 8));
+  last.n = static_cast<int>(env.rng.range(1, last.m));
+  draw_mix_job(env, last);
+  run_job_list(env, {last}, "job after the upset");
+}
 
 // One short job of every shape, back to back
 
