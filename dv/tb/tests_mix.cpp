@@ -435,10 +435,12 @@ TB_TEST(mix_random_recovery, 20000000) {
   }
   const uint64_t trigger = env.rng.below(bytes / kBeatBytes + 1);
   if (!bus_error) {
-    env.log.info(fmt("%s after %llu write beats of about %llu, ENABLE %s", upset_name(upset),
+    env.log.info(fmt("%s after %llu write beats of about %llu%s", upset_name(upset),
                      static_cast<unsigned long long>(trigger),
                      static_cast<unsigned long long>(bytes / kBeatBytes),
-                     keep_enable ? "kept" : "cleared"));
+                     upset == Upset::kReset ? ""
+                     : keep_enable          ? ", ENABLE kept"
+                                            : ", ENABLE cleared"));
   }
 
   // Push back to back, keeping the queue topped up, and fire the kill on its beat
