@@ -383,6 +383,9 @@ Registers, queues and the bus
    * - FLUSH
      - ``flush_queue``, ``limits_flush_soft_reset``
      - ``record_cg.status.flushed``
+   * - ENABLE cleared while a descriptor waits for a job slot
+     - ``enable_clear_before_post``
+     -
    * - Every descriptor rule
      - ``invalid_each_rule``
      - ``record_cg.status.invalid_descriptor``

@@ -694,3 +694,70 @@ TB_TEST(kill_queued_writes_read_error, 8000000) {
 }
 
 }  // namespace tb
+
+// ENABLE cleared shortly before a job slot frees holds the queued descriptor
+
+namespace tb {
+
+TB_TEST(enable_clear_before_post, 8000000) {
+  // Four jobs that fill every slot, the first of them short, and one queued behind
+  std::vector<JobSpec> specs;
+  specs.push_back(job_shape(2, 2, 4, 14, static_cast<int>(env.rng.below(kNumPrb - 4)), 4));
+  specs.front().irq = true;
+  for (int count = 0; count < 4; ++count) {
+    specs.push_back(long_spec(env));
+  }
+
+  struct Outcome {
+    uint64_t post = 0;
+    uint32_t status = 0;
+  };
+  // clear_at < 0 runs the probe, which keeps ENABLE set
+  auto scenario = [&specs](int64_t clear_at, Outcome& out) {
+    return [&specs, clear_at, &out](Env& run) {
+      run.write(kRegIrqEnable, kIrqDone);
+      run.write(kRegCtrl, kCtrlEnable);
+      for (const JobSpec& spec : specs) {
+        run.push(add_placed(run, spec));
+      }
+      wait_status(
+          run, [](uint32_t status) { return status_jobs_active(status) == kMaxJobsActive; },
+          kTimeout, "four started jobs");
+      IrqWatch watch(run);
+      if (clear_at >= 0) {
+        write_at(run, static_cast<uint64_t>(clear_at), kRegCtrl, 0);
+      }
+      out.post = watch.wait(kTimeout, "record of the first job");
+      if (clear_at >= 0) {
+        out.status = wait_status(
+            run, [](uint32_t status) { return status_cmpl_level(status) >= kMaxJobsActive; },
+            kTimeout * 4, "records of the four started jobs");
+        run.write(kRegCtrl, kCtrlEnable);
+      }
+      run.wait_all(kTimeout * 4, "every job");
+    };
+  };
+
+  Outcome probe;
+  if (!replay(env, "probe with ENABLE kept set", scenario(-1, probe))) {
+    return;
+  }
+  env.log.info(fmt("the first record is posted at the edge of cycle %llu",
+                   static_cast<unsigned long long>(probe.post)));
+
+  // The queued descriptor must not start once ENABLE is clear
+  for (const int lead : {1, 2, 3, 4, 5, 8, 16, 200}) {
+    Outcome out;
+    const uint64_t at = probe.post - static_cast<uint64_t>(lead);
+    replay(env, fmt("ENABLE cleared %d cycles before the first record", lead),
+           scenario(static_cast<int64_t>(at), out));
+    if (out.post != probe.post || out.status != status_word(1, 0, kMaxJobsActive)) {
+      env.log.error(fmt("ENABLE cleared %d cycles before the first record: record at %llu, "
+                        "STATUS 0x%08x once the started jobs posted, expected 0x%08x",
+                        lead, static_cast<unsigned long long>(out.post), out.status,
+                        status_word(1, 0, kMaxJobsActive)));
+    }
+  }
+}
+
+}  // namespace tb
