@@ -151,7 +151,8 @@ Use cases
        ``err_write_llr``, ``err_write_sinr``, ``abort_mid_job``,
        ``abort_enabled``, ``abort_before_issue``, ``invalid_each_rule``,
        ``reset_mid_job``, ``soft_reset_mid_job``,
-       ``kill_queued_writes_abort``, ``kill_queued_writes_read_error``
+       ``kill_queued_writes_abort``, ``kill_queued_writes_read_error``,
+       ``mix_random_recovery``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
        ``abort_with_jobs``, ``kill_with_writes_outstanding``,
@@ -448,6 +449,9 @@ Registers, queues and the bus
    * - FLUSH
      - ``flush_queue``, ``limits_flush_soft_reset``
      - ``record_cg.status.flushed``
+   * - ENABLE cleared while a descriptor waits for a job slot
+     - ``enable_clear_before_post``
+     -
    * - Every descriptor rule
      - ``invalid_each_rule``
      - ``record_cg.status.invalid_descriptor``
