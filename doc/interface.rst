@@ -479,15 +479,11 @@ IRQ_STATUS.OVERFLOW and writes nothing.
 
 While CTRL.ENABLE is set, the block starts queued descriptors in push order.
 Up to four jobs are started at once, and a job of one shape can be in flight
-behind a job of another shape without draining. The queue reads its oldest
-descriptor out of its RAM over 9 cycles, starting in the cycle after the
-previous descriptor is taken, and then offers it to the job side while ENABLE
-is set. An offered descriptor stays offered until it is taken. Clearing ENABLE
-stops the queue after at most one more descriptor, the one already offered,
-even if it still waits for a free job slot or for the records ahead of it.
-For example, a CTRL write that clears ENABLE with its access phase 1 to 9
-cycles after a job starts leaves the next descriptor queued, and a later one
-lets it be taken.
+behind a job of another shape without draining. A descriptor leaves the
+queue only in a cycle in which ENABLE is 1, unless it has been flushed. A
+CTRL write that clears ENABLE takes effect at the end of its access phase, so
+a descriptor that waits for a free job slot, or for the records ahead of it,
+stays queued from then on until ENABLE is set again.
 Completion records are posted strictly in push order, whatever the order in
 which the jobs finish. A record is posted only when every LLR and SINR byte
 of the job has been written, every write of the job has been answered and

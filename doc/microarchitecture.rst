@@ -264,8 +264,9 @@ that would overtake the copy is held with apb_pready_o low, and the decision
 is registered one cycle ahead from the row the copy has reached. The head
 descriptor is read row by row into a 512-flop staging register, at least one
 row behind a copy in progress, and is offered to oyx_job once all rows are
-in. A descriptor pushed into an empty queue is offered in the eleventh cycle
-after the access phase of its push. Completion records are kept in a
+in, in every cycle in which ENABLE is set or the entry is flushed. A
+descriptor pushed into an empty queue is offered in the eleventh cycle after
+the access phase of its push. Completion records are kept in a
 16-entry queue of flops. One counter of entries in use, incremented by an
 accepted push and decremented by a pop, decides whether a push is accepted.
 

@@ -53,7 +53,6 @@ module oyx_regs_desc
   logic [RowIndexW-1:0] capture_row;
   logic [RowsPerEntry-1:0][RowW-1:0] stage_rows_q;
   logic stage_flushed_q, stage_flushed_d;
-  logic offer_hold_q;
 
   logic fetch;
   logic ram_read;
@@ -109,9 +108,9 @@ module oyx_regs_desc
       .rdata_o(ram_rdata)
   );
 
-  // Offer the staged head. An offer stays up when ENABLE is cleared, because valid may not drop
-  // before ready.
-  assign desc_valid_o = (stage_q == STAGE_FULL) && (enable_i || stage_flushed_q || offer_hold_q);
+  // Offer the staged head. Clearing ENABLE withdraws an offer that is still waiting, so that no
+  // descriptor leaves the queue while ENABLE is clear.
+  assign desc_valid_o = (stage_q == STAGE_FULL) && (enable_i || stage_flushed_q);
   assign desc_o.words = stage_rows_q;
   assign desc_o.flushed = stage_flushed_q;
   assign pop = desc_valid_o && desc_ready_i;
@@ -172,7 +171,6 @@ module oyx_regs_desc
       stage_q <= STAGE_EMPTY;
       fetch_row_q <= '0;
       stage_flushed_q <= 1'b0;
-      offer_hold_q <= 1'b0;
     end else begin
       head_q <= head_q + QueueW'(pop);
       tail_q <= tail_q + QueueW'(push_i);
@@ -183,7 +181,6 @@ module oyx_regs_desc
         fetch_row_q <= fetch_row_q + 1'b1;
       end
       stage_flushed_q <= stage_flushed_d;
-      offer_hold_q <= desc_valid_o && !desc_ready_i;
     end
   end
 
@@ -203,7 +200,8 @@ module oyx_regs_desc
   `OYX_ASSERT(pointers_match_level_a, QueueW'(tail_q - head_q) == level_q[QueueW-1:0])
   `OYX_ASSERT(stage_needs_entry_a, (stage_q == STAGE_EMPTY) || (level_q != '0))
   `OYX_ASSERT(fetch_row_idle_a, (stage_q == STAGE_READ) || (fetch_row_q == '0))
-  `OYX_ASSERT_STABLE(desc_stable_a, desc_valid_o, desc_ready_i, desc_o.words)
+  `OYX_ASSERT(desc_stable_a, desc_valid_o && !desc_ready_i |=> $stable(desc_o.words))
+  `OYX_ASSERT(desc_offer_kept_a, desc_valid_o && !desc_ready_i |=> desc_valid_o || !enable_i)
 
   // Copy invariants
   `OYX_ASSERT_NEVER(push_during_copy_a, push_i && copy_busy_q && (copy_row_q != LastRow))

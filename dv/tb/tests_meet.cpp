@@ -999,7 +999,6 @@ void disable_waits_for_slot(Env& env) {
   constexpr int kBefore = 3;
   constexpr int kAfter = 8;
   constexpr int kSweep = 16;
-  constexpr uint64_t kReadOut = 9;
   const int waiting = kMaxJobsActive;
   std::vector<JobSpec> specs;
   specs.push_back(job_shape(1, 1, 2, 1, static_cast<int>(env.rng.below(kNumPrb)), 1));
@@ -1089,8 +1088,8 @@ void disable_waits_for_slot(Env& env) {
   }
 
   // Clear ENABLE while job 4 waits, in the cycle it starts, and in every cycle of the sweep
-  // while job 5 waits. Job 5 is offered, and so taken, only once it has been read out of the
-  // queue, 9 cycles after job 4 starts. In the start cycle itself either outcome is allowed.
+  // while job 5 waits. ENABLE falls at the end of the access phase, so only a write whose
+  // access phase is the start cycle itself lets job 4 start, and job 5 never starts.
   std::vector<uint64_t> writes = {enable + kEarly, start - 1, start};
   for (uint64_t at = start + 1; at + 2 <= waits_until && at <= start + kSweep; ++at) {
     writes.push_back(at);
@@ -1101,12 +1100,8 @@ void disable_waits_for_slot(Env& env) {
     }
   }
   for (const uint64_t at : writes) {
-    std::pair<int, int> taken{waiting + 1, waiting + 1};
-    if (at == start) {
-      taken = {waiting + 1, waiting + 2};
-    } else if (at > start + kReadOut) {
-      taken = {waiting + 2, waiting + 2};
-    }
+    const int expected = at < start ? waiting : waiting + 1;
+    const std::pair<int, int> taken{expected, expected};
     DisableOutcome out;
     replay(env, fmt("ENABLE cleared at %s from job %d starting", edge_text(at, start).c_str(),
                     waiting),
@@ -1145,10 +1140,12 @@ void disable_waits_for_records(Env& env) {
     return;
   }
 
-  // The invalid descriptor is taken and the two behind it stay queued
+  // The invalid descriptor and the two behind it stay queued. ENABLE is still 1 in the
+  // posting cycle, so a write with its access phase there may let the invalid one through.
   for (const uint64_t at : {probe.enable + kEarly, post - 1, post}) {
+    const std::pair<int, int> taken{1, at == post ? 2 : 1};
     replay(env, fmt("ENABLE cleared at %s from the first posting", edge_text(at, post).c_str()),
-           disable_scenario(specs, Probe::kWrite, at, {2, 2}, out));
+           disable_scenario(specs, Probe::kWrite, at, taken, out));
   }
 }
 
