@@ -197,7 +197,7 @@ issues). The units routed, each by `PNR_UNITS=<unit> make pnr`:
 
 | Unit | Cells | Area | Utilization | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|
-| oyx_regs | 22,355 | 3,467 um2 | 42.5% | +1,129 / +1,655 ps | +61.8 / +15.2 ps | routed, no DRC, pass |
+| oyx_regs | 21,678 | 3,412 um2 | 41.6% | +1,112 / +1,766 ps | +62.6 / +18.6 ps | routed, no DRC, pass |
 | oyx_job | 23,699 | 3,146 um2 | 46.3% | +580 / +1,115 ps | +54.5 / +39.8 ps | routed, no DRC, pass |
 | oyx_dma | 18,427 | 3,323 um2 | 44.1% | +1,197 / +1,740 ps | +75.1 / +21.8 ps | routed, no DRC, pass |
 | oyx_rsqrt | 20,627 | 2,709 um2 | 40.4% | +880 / +1,480 ps | +57.5 / +29.6 ps | routed, no DRC, pass |
@@ -208,13 +208,9 @@ issues). The units routed, each by `PNR_UNITS=<unit> make pnr`:
 Cells and area include the macros, the clock tree and the buffers added by
 the flow. oyx_rsqrt and oyx_fbuf were routed on the release sources of those
 units with the earlier SDC, which did not yet add the 100 ps to the minimum
-delay of unit inputs, and so did oyx_job, oyx_pack, oyx_regs and oyx_filt. A
-layout that meets hold under the earlier SDC also meets it under the current
-one, because only those minimum delays changed. oyx_regs was routed before
-two small changes to its RTL (the refusal of an APB access phase whose setup
-fell in reset and the withdrawal of a waiting descriptor offer when ENABLE is
-cleared). The release RTL of oyx_regs alone synthesizes to the figures in the
-table above.
+delay of unit inputs, and so did oyx_job, oyx_pack and oyx_filt. A layout
+that meets hold under the earlier SDC also meets it under the current one,
+because only those minimum delays changed.
 
 ## Known issues
 
@@ -231,10 +227,6 @@ reason.
   +20.2 and +20.0 ps with the 20 ps hold margin, from the CTS step of make
   pnr), but have not been routed, because a route of this size takes 2 to 3
   hours here.
-- The routed oyx_regs is the RTL before its two last changes (an APB access
-  phase whose setup fell in reset now gets PSLVERR, and clearing ENABLE
-  withdraws a waiting descriptor offer). The release RTL of oyx_regs has been
-  synthesized alone (+1,441 ps at WC) but not routed again.
 - make gl-test has not passed: Verilator had not finished building the
   507,076-cell netlist after 30 minutes in one run and 40 minutes in a
   second, and was stopped to leave the memory to the layouts. make gl-reset
