@@ -394,6 +394,10 @@ and a window write ignored because the queue is full never wait.
      - TWO_OCC
      - 0 for one DMRS occasion, 1 for two
    * - 1
+     - 17
+     - IRC
+     - 0 for MMSE, 1 for interference-rejection combining
+   * - 1
      - 23:20
      - SPLIT
      - 0 with one occasion, 1 to S-1 with two
@@ -420,11 +424,11 @@ and a window write ignored because the queue is full never wait.
    * - 6
      - 31:0
      - NOISE_BASE
-     - multiple of 4
+     - multiple of 4, and of 32 with IRC
    * - 7
      - 31:0
      - NOISE_PRB_STRIDE
-     - multiple of 4
+     - multiple of 4, and of 32 with IRC
    * - 8
      - 31:0
      - IQ_BASE
@@ -511,6 +515,9 @@ slot-wide buffer.
    * - noise, PRB p
      - NOISE_BASE + p NOISE_PRB_STRIDE
      - one unsigned 32-bit word
+   * - covariance, PRB p (IRC)
+     - NOISE_BASE + p NOISE_PRB_STRIDE
+     - entry (m, n), n <= m, at (m (m + 1) / 2 + n) 8, real then imaginary part
    * - IQ, PRB p, symbol s
      - IQ_BASE + s IQ_SYM_STRIDE + p IQ_PRB_STRIDE
      - RE c, antenna m at (c P + m) 4
@@ -520,6 +527,19 @@ slot-wide buffer.
    * - SINR report, PRB p, occasion o
      - SINR_BASE + p SINR_PRB_STRIDE + o 16
      - layer k at 2k, unsigned 16 bits, little endian
+
+In an IRC job the noise item is the M x M noise and interference covariance
+R of the PRB, used by both occasions. Only its lower triangle is stored, row
+by row, each entry as a signed 32-bit real part followed by a signed 32-bit
+imaginary part, in units of the IQ scale squared like the noise variance. The
+imaginary part of a diagonal entry is ignored. At 8 x 8 the item is 288
+bytes, and it is read in whole beats (9 at 8 x 8). R need not be positive
+definite. A covariance whose diagonal entries are all zero or negative is
+taken as zero noise (W is the identity and the noise variance 0). A pivot of
+the Cholesky factor below 2^-20 of the largest diagonal entry is raised to
+that floor, and a PRB whose pivot is below minus the floor is whitened by
+its diagonal alone. The microarchitecture document, section Arithmetic,
+gives every step bit for bit.
 
 The IQ pitch P is M rounded up to 1, 2, 4 or 8, and pad samples are read but
 ignored. Each LLR is one signed byte. Within an LLR block, the byte order is
@@ -575,7 +595,15 @@ completion queue is empty.
    * - 5
      - 31:0
      - CYCLES, the number of cycles in which the job counted in JOBS_ACTIVE
-   * - 6, 7
+   * - 6
+     - 15:0
+     - IRC_FLOORED_COUNT, PRBs of an IRC job whose covariance factor raised a
+       pivot to the floor
+   * - 6
+     - 31:16
+     - IRC_DIAG_COUNT, PRBs of an IRC job whitened by the diagonal of an
+       indefinite covariance
+   * - 7
      - 
      - reserved, zero
 
@@ -583,7 +611,7 @@ A task is one PRB and occasion of a job. SAT_COUNT, SINGULAR_COUNT and
 FLOORED_COUNT follow the definitions of the microarchitecture document,
 section Arithmetic. An INVALID_DESCRIPTOR or FLUSHED record carries the tag
 and zero in every other field. For a job killed by an AXI error, ABORT or
-SOFT_RESET, words 2 to 5 are undefined. Reserved bits read as zero.
+SOFT_RESET, words 2 to 6 are undefined. Word 6 is zero for an MMSE job. Reserved bits read as zero.
 
 .. list-table::
    :header-rows: 1

@@ -249,6 +249,85 @@ FLOORED_COUNT counts the tasks whose noise variance was raised to the floor.
 SAT_COUNT counts saturated LLRs. Dead layers produce zero LLRs, which are not
 saturated.
 
+Interference-rejection combining
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An IRC job whitens every task with the Cholesky factor of its PRB's noise and
+interference covariance R, runs the MMSE arithmetic above unchanged on the
+whitened channel, and folds the whitening into the filter rows. The inputs of
+a PRB are R[i][j] for j <= i < M, each part a signed 32-bit integer in units
+of the IQ scale squared. Rd[i] is the real part of R[i][i], and the imaginary
+part of a diagonal entry is not used.
+
+Factor. The factor gives the W words Wx[i][j] (j <= i, signed 24-bit parts),
+the PRB exponent e and the PRB mode, one of ZERO, CHOLESKY and DIAGONAL.
+
+1. Dmax = max over i of Rd[i] (signed). If Dmax <= 0 the mode is ZERO and
+   the remaining steps are skipped.
+2. e is the integer for which Dmax 2^(2e) lies in [2^44, 2^46), so e is 7 to
+   22. The pivot floor is Fl = floor(Dmax 2^(2e-20)), which lies in
+   [2^24, 2^26), 60.2 dB below the largest diagonal entry.
+3. For each row i from 0 to M-1, in order:
+
+   a. For j from 0 to i-1: P = R[i][j] 2^(2e) - sum over k < j of
+      L[i][k] conj(L[j][k]), and L[i][j] = sat_24(rnd(sat_24(rnd(P, 24 - u_j)) y_j, 22)).
+   b. D = Rd[i] 2^(2e) - sum over k < i of abs(L[i][k])^2.
+   c. If D < -Fl, R is indefinite: the mode is DIAGONAL and the PRB is
+      factored again by the diagonal rule below.
+   d. If D < Fl, then D = Fl and the PRB counts as floored.
+   e. u_i is the integer for which D 2^(2 u_i) lies in [2^46, 2^48), so u_i
+      is 1 to 11, F_i = floor(D 2^(2 u_i - 24)) and y_i = RSQRT(F_i).
+   f. Wx[i][i] = sat_24(rnd(y_i, 12 - u_i)), with zero imaginary part.
+   g. For j from 0 to i-1: S = sum over k from j to i-1 of L[i][k] Wx[k][j],
+      T = rnd(sat_24(rnd(S, 24 - u_i)) y_i, 22) and Wx[i][j] = sat_24(-T).
+
+   P, D and S are exact. If no pivot gives DIAGONAL the mode is CHOLESKY.
+4. Diagonal rule: for every i, D = max(Rd[i] 2^(2e), Fl), u_i, F_i and y_i
+   as in step 3e, Wx[i][i] = sat_24(rnd(y_i, 12 - u_i)), and Wx[i][j] = 0 for
+   j < i. A DIAGONAL PRB does not count as floored.
+5. wa = bitlen(wsum), where wsum is the maximum over i of the sum over j <= i
+   of abs(Re Wx[i][j]) + abs(Im Wx[i][j]).
+
+L and Wx are the Cholesky factor and its inverse in units of 2^(-e) and
+2^(e-34) of the IQ scale. For a positive semi-definite R, abs(L[i][j]) is at
+most sqrt(Rd[i]) 2^e < 2^23, so only an indefinite or nearly singular R can
+saturate. Row i of Wx has about 11 + u_i significant bits, from 12 for
+the strongest pivot to 22 for a pivot at the floor.
+
+Whiten. Each task t of the PRB reads H[m][n] as for an MMSE task. In a ZERO
+PRB the whitened channel is H itself and the noise word is 0. Otherwise:
+
+1. hb = bitlen(hmax), where hmax is the largest abs(Re H[m][n]) or
+   abs(Im H[m][n]) of the task. The task shift is k_t = min(49 - e - wa - hb, 15),
+   or 15 when hmax = 0.
+2. The whitened channel is H~[i][n] = rnd(Z, 34 - e - k_t) with
+   Z = sum over m <= i of Wx[i][m] H[m][n]. Because abs(Z) < 2^(wa + hb), the
+   parts of H~ stay inside the signed 16-bit range.
+3. The noise word is 4^(k_t) for k_t >= 0 and 0 for k_t < 0.
+
+H~ and the noise word then replace H and s2 in every step of the MMSE
+arithmetic, which gives the MSE, SINR, gain, report and weight of each layer
+and its filter row Gm[l][m] with exponent X. A negative k_t occurs only when
+the whitened channel is far above the noise, and a noise word of 0 then gives
+the same floored noise as 4^(k_t) would, because H~ reaches 2^14 and the
+floor lies 2^-20 below its strongest column.
+
+Fold. In a ZERO PRB the filter rows are stored as formed. Otherwise each row
+of task t is folded with W:
+
+1. Sf[m] = sum over j from m to M-1 of Gm[l][j] Wx[j][m], exact, for m < M.
+2. mx = max over m of the larger of abs(Re Sf[m]) and abs(Im Sf[m]). If
+   mx = 0 the folded row and its exponent are 0.
+3. Otherwise sh = bitlen(mx) - 15, the folded row is
+   G'[l][m] = sat_16(rnd(Sf[m], sh)), and its exponent is
+   X' = sat_8(X + sh + k_t + e - 34).
+
+A dead layer keeps its zero row, exponent, weight and report. The equalizer,
+demapper and statistics then run as for MMSE. FLOORED_COUNT and
+SINGULAR_COUNT count the whitened tasks, IRC_FLOORED_COUNT counts the
+CHOLESKY PRBs that floored a pivot, and IRC_DIAG_COUNT counts the DIAGONAL
+PRBs. A ZERO PRB counts in neither.
+
 Unit pipelines
 --------------
 

@@ -56,6 +56,7 @@ package oyx_pkg;
 
   // Buffer sizes in beats
   localparam int unsigned HnStageBeats = 36;
+  localparam int unsigned WhtStageBeats = 36;
   localparam int unsigned IqBufBeats = 128;
   localparam int unsigned WrBufBeats = 64;
 
@@ -121,6 +122,7 @@ package oyx_pkg;
     logic [SymW-1:0] s;
     logic two_occ;
     logic [SymW-1:0] split;
+    logic irc;
     logic [PrbW-1:0] prb_start;
     logic [PrbW-1:0] prb_count;
     addr_t h_base;
@@ -148,6 +150,8 @@ package oyx_pkg;
     logic [15:0] singular_count;
     logic [15:0] floored_count;
     logic [31:0] cycles;
+    logic [15:0] irc_diag_count;
+    logic [15:0] irc_floored_count;
   } cmpl_t;
 
   // Per-job statistics reported by pack with the end-of-job marker
@@ -168,13 +172,37 @@ package oyx_pkg;
     BANK_EQ_READING = 2'd3
   } bank_state_e;
 
-  // Task pair; task t is (prb, t) with two occasions, else (prb + t, 0)
+  // Whitening store of IRC jobs, one W slot per PRB between its factor and its
+  // last fold
+  localparam int unsigned NumWSlots = 8;
+  localparam int unsigned WSlotW = $clog2(NumWSlots);
+  typedef logic [WSlotW-1:0] wslot_t;
+
+  // W slot of a PRB, invalid for MMSE jobs and for pairs without data
+  typedef struct packed {
+    logic   valid;
+    wslot_t idx;
+  } wref_t;
+
+  // Covariance item: lower triangle of M x M entries of 8 bytes, 9 beats at 8 x 8
+  localparam int unsigned CovBeatsMax = 9;
+
+  // Factor outcome of one IRC PRB, counted in the record
+  typedef struct packed {
+    slot_t slot;
+    logic  floored;
+    logic  diag;
+  } wht_stat_t;
+
+  // Task pair; task t is (prb, t) with two occasions, else (prb + t, 0).
+  // In an IRC job w[t] is the W slot of the PRB of task t.
   typedef struct packed {
     slot_t slot;
     logic [PrbW-1:0] prb;
     logic two_tasks;
     logic eoj;
     logic killed;
+    wref_t [1:0] w;
   } pair_cmd_t;
 
   typedef struct packed {
@@ -189,12 +217,16 @@ package oyx_pkg;
     addr_t addr;
     logic [CmdBeatsW-1:0] beats;
     logic is_noise;
+    logic is_cov;
+    wref_t w;
     logic killed;
   } rd_cmd_t;
 
   typedef struct packed {
     slot_t slot;
     logic  is_noise;
+    logic  is_cov;
+    wref_t w;
     logic  last;
     logic  killed;
     beat_t data;
@@ -231,10 +263,11 @@ package oyx_pkg;
   localparam int unsigned MaxQm = 8;
 
   // Reciprocal unit
-  localparam int unsigned RsqClients = 3;
+  localparam int unsigned RsqClients = 4;
   localparam int unsigned RsqClientQrd = 0;
   localparam int unsigned RsqClientFilt = 1;
   localparam int unsigned RsqClientAug = 2;
+  localparam int unsigned RsqClientWht = 3;
   localparam int unsigned RsqTagW = 6;
 
   typedef enum logic {
@@ -267,6 +300,7 @@ package oyx_pkg;
     logic killed;
     logic singular;
     logic floored;
+    wref_t w;
     logic [RsqW-1:0] inv_sigma_mant;
     logic signed [ExpW-1:0] inv_sigma_exp;
   } qr_task_t;
@@ -294,6 +328,8 @@ package oyx_pkg;
     logic [ReportW-1:0] report;
   } layer_info_t;
 
+  // A filter row of an IRC task carries its W slot and occasion to the fold,
+  // and w_last on the last row that uses the slot
   typedef struct packed {
     logic bank;
     logic task_idx;
@@ -302,6 +338,10 @@ package oyx_pkg;
     layer_info_t info;
     logic singular;
     logic floored;
+    wref_t w;
+    logic occ;
+    logic w_last;
+    logic killed;
   } fbuf_wr_t;
 
   typedef struct packed {
