@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdlib>
+#include <utility>
 
 #include "oyx_rsqrt_table.h"
 
@@ -16,9 +17,12 @@ using u128 = unsigned __int128;
 
 RangeProbe* g_probe = nullptr;
 
+// Values past 64 bits, which only the IRC factor can reach, are noted at the int64 limits
 void note(const char* name, i128 value) {
   if (g_probe != nullptr) {
-    g_probe->note(name, static_cast<int64_t>(value));
+    const i128 top = static_cast<i128>(INT64_MAX);
+    const i128 bottom = static_cast<i128>(INT64_MIN);
+    g_probe->note(name, static_cast<int64_t>(std::min(std::max(value, bottom), top)));
   }
 }
 
@@ -92,6 +96,8 @@ int norm_shift(u128 v) { return 24 - bitlen(v); }
 
 // Floor of v 2^k for v >= 0
 u128 scale_floor(u128 v, int k) { return k >= 0 ? (v << k) : (v >> (-k)); }
+
+int64_t abs64(int64_t v) { return v < 0 ? -v : v; }
 
 // Squared magnitude at full width
 i128 abs2(const Cplx& a) {
@@ -478,6 +484,243 @@ TaskOut run_task(int m, int n, int qm, const Mat& h, uint32_t s2) {
   return out;
 }
 
+namespace {
+
+Cplx sat_cplx(i128 re, i128 im, int width) {
+  return Cplx{static_cast<int64_t>(sat(re, width)), static_cast<int64_t>(sat(im, width))};
+}
+
+// Pivot shift, RSQRT and diagonal W word of factor row i
+void factor_pivot(FactorOut& out, int i, i128 d) {
+  const int u = even_shift(static_cast<u128>(d), 46);
+  const uint32_t f = static_cast<uint32_t>(scale_floor(static_cast<u128>(d), 2 * u - 24));
+  out.u[i] = u;
+  out.y[i] = rsqrt(f);
+  out.wx[i][i] = Cplx{static_cast<int64_t>(sat(rnd(out.y[i], 12 - u), 24)), 0};
+  note("irc_D", d);
+  note("irc_u", u);
+  note("irc_y", out.y[i]);
+  note("irc_Wx", out.wx[i][i]);
+}
+
+}  // namespace
+
+FactorOut wht_factor(int m, const Mat& r) {
+  FactorOut out{};
+  out.mode = kWhtZero;
+  out.l.assign(m, std::vector<Cplx>(m, Cplx{0, 0}));
+  out.wx = out.l;
+  out.u.assign(m, 0);
+  out.y.assign(m, 0);
+
+  // Largest diagonal entry
+  int64_t dmax = r[0][0].re;
+  for (int i = 1; i < m; ++i) {
+    dmax = std::max(dmax, r[i][i].re);
+  }
+  if (dmax <= 0) {
+    return out;
+  }
+  out.e = even_shift(static_cast<u128>(dmax), 44);
+  out.fl = static_cast<uint64_t>(scale_floor(static_cast<u128>(dmax), 2 * out.e - 20));
+  const i128 fl = out.fl;
+  const i128 unit = static_cast<i128>(1) << (2 * out.e);
+  note("irc_e", out.e);
+
+  // Cholesky rows with floored pivots
+  out.mode = kWhtCholesky;
+  for (int i = 0; i < m && out.mode == kWhtCholesky; ++i) {
+    for (int j = 0; j < i; ++j) {
+      i128 p_re = r[i][j].re * unit;
+      i128 p_im = r[i][j].im * unit;
+      for (int k = 0; k < j; ++k) {
+        const Cplx& a = out.l[i][k];
+        const Cplx& b = out.l[j][k];
+        p_re -= static_cast<i128>(a.re) * b.re + static_cast<i128>(a.im) * b.im;
+        p_im -= static_cast<i128>(a.im) * b.re - static_cast<i128>(a.re) * b.im;
+      }
+      const i128 p_re_rnd = rnd(p_re, 24 - out.u[j]);
+      const i128 p_im_rnd = rnd(p_im, 24 - out.u[j]);
+      note("irc_P", p_re_rnd);
+      note("irc_P", p_im_rnd);
+      const i128 l_re = rnd(sat(p_re_rnd, 24) * out.y[j], 22);
+      const i128 l_im = rnd(sat(p_im_rnd, 24) * out.y[j], 22);
+      note("irc_L", l_re);
+      note("irc_L", l_im);
+      out.l[i][j] = sat_cplx(l_re, l_im, 24);
+    }
+
+    i128 d = r[i][i].re * unit;
+    for (int k = 0; k < i; ++k) {
+      d -= abs2(out.l[i][k]);
+    }
+    if (d < -fl) {
+      out.mode = kWhtDiagonal;
+      break;
+    }
+    if (d < fl) {
+      d = fl;
+      out.floored = true;
+    }
+    factor_pivot(out, i, d);
+
+    // Row i of W by forward substitution
+    for (int j = 0; j < i; ++j) {
+      i128 s_re = 0;
+      i128 s_im = 0;
+      for (int k = j; k < i; ++k) {
+        const Cplx& a = out.l[i][k];
+        const Cplx& b = out.wx[k][j];
+        s_re += static_cast<i128>(a.re) * b.re - static_cast<i128>(a.im) * b.im;
+        s_im += static_cast<i128>(a.re) * b.im + static_cast<i128>(a.im) * b.re;
+      }
+      const i128 s_re_rnd = rnd(s_re, 24 - out.u[i]);
+      const i128 s_im_rnd = rnd(s_im, 24 - out.u[i]);
+      note("irc_S", s_re_rnd);
+      note("irc_S", s_im_rnd);
+      const i128 t_re = rnd(sat(s_re_rnd, 24) * out.y[i], 22);
+      const i128 t_im = rnd(sat(s_im_rnd, 24) * out.y[i], 22);
+      note("irc_Wx", -t_re);
+      note("irc_Wx", -t_im);
+      out.wx[i][j] = sat_cplx(-t_re, -t_im, 24);
+    }
+  }
+
+  // Indefinite R, whitened by its floored diagonal
+  if (out.mode == kWhtDiagonal) {
+    out.floored = false;
+    for (auto& row : out.l) {
+      std::fill(row.begin(), row.end(), Cplx{0, 0});
+    }
+    for (auto& row : out.wx) {
+      std::fill(row.begin(), row.end(), Cplx{0, 0});
+    }
+    for (int i = 0; i < m; ++i) {
+      factor_pivot(out, i, std::max(r[i][i].re * unit, fl));
+    }
+  }
+
+  // Largest absolute row sum of W
+  i128 wsum = 0;
+  for (int i = 0; i < m; ++i) {
+    i128 sum = 0;
+    for (int j = 0; j <= i; ++j) {
+      sum += abs64(out.wx[i][j].re) + abs64(out.wx[i][j].im);
+    }
+    wsum = std::max(wsum, sum);
+  }
+  out.wa = bitlen(static_cast<u128>(wsum));
+  note("irc_wsum", wsum);
+  note("irc_wa", out.wa);
+  return out;
+}
+
+WhitenOut wht_whiten(int m, int n, const FactorOut& factor, const Mat& h) {
+  WhitenOut out{};
+  int64_t hmax = 0;
+  for (int row = 0; row < m; ++row) {
+    for (int col = 0; col < n; ++col) {
+      hmax = std::max(hmax, std::max(abs64(h[row][col].re), abs64(h[row][col].im)));
+    }
+  }
+  out.hb = bitlen(static_cast<u128>(hmax));
+  if (factor.mode == kWhtZero) {
+    out.h = h;
+    return out;
+  }
+
+  // Task shift and noise word
+  out.k = hmax == 0 ? 15 : std::min(49 - factor.e - factor.wa - out.hb, 15);
+  out.noise = out.k >= 0 ? (1u << (2 * out.k)) : 0u;
+  note("irc_hb", out.hb);
+  note("irc_k", out.k);
+
+  // Whitened channel
+  out.h.assign(m, std::vector<Cplx>(n, Cplx{0, 0}));
+  const int shift = 34 - factor.e - out.k;
+  for (int i = 0; i < m; ++i) {
+    for (int col = 0; col < n; ++col) {
+      i128 z_re = 0;
+      i128 z_im = 0;
+      for (int row = 0; row <= i; ++row) {
+        const Cplx& w = factor.wx[i][row];
+        const Cplx& x = h[row][col];
+        z_re += static_cast<i128>(w.re) * x.re - static_cast<i128>(w.im) * x.im;
+        z_im += static_cast<i128>(w.re) * x.im + static_cast<i128>(w.im) * x.re;
+      }
+      note("irc_Z", z_re);
+      note("irc_Z", z_im);
+      const Cplx value = rnd_cplx(z_re, z_im, shift);
+      note("irc_Ht", value);
+
+      // The bound on Z keeps every part inside 16 bits, so a miss is a fault of the arithmetic
+      if (sat(value.re, 16) != value.re || sat(value.im, 16) != value.im) {
+        std::abort();
+      }
+      out.h[i][col] = value;
+    }
+  }
+  return out;
+}
+
+FoldOut wht_fold(int m, const FactorOut& factor, int k, const std::vector<Cplx>& g, int x) {
+  FoldOut out{g, x};
+  if (factor.mode == kWhtZero) {
+    return out;
+  }
+
+  // Row times W
+  std::vector<i128> s_re(m, 0);
+  std::vector<i128> s_im(m, 0);
+  i128 mx = 0;
+  for (int col = 0; col < m; ++col) {
+    for (int j = col; j < m; ++j) {
+      const Cplx& a = g[j];
+      const Cplx& w = factor.wx[j][col];
+      s_re[col] += static_cast<i128>(a.re) * w.re - static_cast<i128>(a.im) * w.im;
+      s_im[col] += static_cast<i128>(a.re) * w.im + static_cast<i128>(a.im) * w.re;
+    }
+    note("irc_Sf", s_re[col]);
+    note("irc_Sf", s_im[col]);
+    mx = std::max(mx, s_re[col] < 0 ? -s_re[col] : s_re[col]);
+    mx = std::max(mx, s_im[col] < 0 ? -s_im[col] : s_im[col]);
+  }
+  out.g.assign(m, Cplx{0, 0});
+  if (mx == 0) {
+    out.x = 0;
+    return out;
+  }
+
+  // Renormalized row and exponent
+  const int sh = bitlen(static_cast<u128>(mx)) - 15;
+  note("irc_fold_sh", sh);
+  for (int col = 0; col < m; ++col) {
+    out.g[col] = sat_cplx(rnd(s_re[col], sh), rnd(s_im[col], sh), 16);
+    note("irc_Gf", out.g[col]);
+  }
+  const i128 exponent = static_cast<i128>(x) + sh + k + factor.e - 34;
+  note("irc_Xf_raw", exponent);
+  out.x = static_cast<int>(sat(exponent, 8));
+  note("irc_Xf", out.x);
+  return out;
+}
+
+IrcTaskOut run_irc_task(int m, int n, int qm, const FactorOut& factor, const Mat& h) {
+  IrcTaskOut out{};
+  out.whiten = wht_whiten(m, n, factor, h);
+  out.task = run_task(m, n, qm, out.whiten.h, out.whiten.noise);
+  out.layers = out.task.layers;
+  for (LayerOut& layer : out.layers) {
+    if (layer.dead) {
+      continue;
+    }
+    const FoldOut fold = wht_fold(m, factor, out.whiten.k, layer.g, layer.x);
+    layer.g = fold.g;
+    layer.x = fold.x;
+  }
+  return out;
+}
+
 Desc decode_desc(const uint32_t desc[16]) {
   Desc d{};
   d.tag = static_cast<uint16_t>(desc[0] & 0xFFFFu);
@@ -488,6 +731,7 @@ Desc decode_desc(const uint32_t desc[16]) {
   d.s = static_cast<int>((desc[1] >> 12) & 0xFu);
   d.two_occ = ((desc[1] >> 16) & 1u) != 0;
   d.split = static_cast<int>((desc[1] >> 20) & 0xFu);
+  d.irc = ((desc[1] >> 17) & 1u) != 0;
   d.prb_start = static_cast<int>(desc[2] & 0x1FFu);
   d.prb_count = static_cast<int>((desc[2] >> 16) & 0x1FFu);
   d.h_base = desc[3];
@@ -533,6 +777,9 @@ bool check_desc(const uint32_t desc[16]) {
 
   // Alignment
   auto aligned = [](uint32_t value, uint32_t unit) { return (value % unit) == 0; };
+  if (d.irc && !(aligned(d.noise_base, 32) && aligned(d.noise_prb_stride, 32))) {
+    return false;
+  }
   return aligned(d.h_base, 32) && aligned(d.h_prb_stride, 32) && aligned(d.h_occ_stride, 32) &&
          aligned(d.noise_base, 4) && aligned(d.noise_prb_stride, 4) && aligned(d.iq_base, 32) &&
          aligned(d.iq_sym_stride, 32) && aligned(d.iq_prb_stride, 32) &&
@@ -564,6 +811,19 @@ Cplx read_sample(MemIf& mem, uint32_t addr) {
   return Cplx{static_cast<int16_t>(word & 0xFFFFu), static_cast<int16_t>(word >> 16)};
 }
 
+// Lower triangle of the covariance item, row by row, the upper triangle left zero
+Mat read_cov(MemIf& mem, uint32_t addr, int m) {
+  Mat r(m, std::vector<Cplx>(m, Cplx{0, 0}));
+  for (int i = 0; i < m; ++i) {
+    for (int j = 0; j <= i; ++j) {
+      const uint32_t entry = addr + static_cast<uint32_t>(i * (i + 1) / 2 + j) * 8;
+      r[i][j].re = static_cast<int32_t>(read32(mem, entry));
+      r[i][j].im = static_cast<int32_t>(read32(mem, entry + 4));
+    }
+  }
+  return r;
+}
+
 }  // namespace
 
 Record run_job(const uint32_t desc[16], MemIf& mem) {
@@ -582,12 +842,26 @@ Record run_job(const uint32_t desc[16], MemIf& mem) {
   uint32_t singular_count = 0;
   uint32_t floored_count = 0;
 
+  uint32_t irc_floored_count = 0;
+  uint32_t irc_diag_count = 0;
+
   for (int prb = d.prb_start; prb < d.prb_start + d.prb_count; ++prb) {
     const uint32_t p = static_cast<uint32_t>(prb);
-    const uint32_t s2 = read32(mem, d.noise_base + p * d.noise_prb_stride);
+    const uint32_t noise_addr = d.noise_base + p * d.noise_prb_stride;
+
+    // Noise variance, or the covariance factor of an IRC job
+    uint32_t s2 = 0;
+    FactorOut factor{};
+    if (d.irc) {
+      factor = wht_factor(d.m, read_cov(mem, noise_addr, d.m));
+      irc_floored_count += (factor.mode == kWhtCholesky && factor.floored) ? 1 : 0;
+      irc_diag_count += factor.mode == kWhtDiagonal ? 1 : 0;
+    } else {
+      s2 = read32(mem, noise_addr);
+    }
 
     // Filters of both occasions
-    std::vector<TaskOut> tasks;
+    std::vector<std::vector<LayerOut>> tasks;
     for (int occ = 0; occ < occasions; ++occ) {
       const uint32_t o = static_cast<uint32_t>(occ);
       const uint32_t h_addr = d.h_base + p * d.h_prb_stride + o * d.h_occ_stride;
@@ -597,8 +871,14 @@ Record run_job(const uint32_t desc[16], MemIf& mem) {
           h[row][col] = read_sample(mem, h_addr + static_cast<uint32_t>(row * d.n + col) * 4);
         }
       }
-      tasks.push_back(run_task(d.m, d.n, d.qm, h, s2));
-      const TaskOut& task = tasks.back();
+      TaskOut task;
+      if (d.irc) {
+        IrcTaskOut irc = run_irc_task(d.m, d.n, d.qm, factor, h);
+        task = std::move(irc.task);
+        task.layers = std::move(irc.layers);
+      } else {
+        task = run_task(d.m, d.n, d.qm, h, s2);
+      }
       singular_count += task.singular ? 1 : 0;
       floored_count += task.aug.floored ? 1 : 0;
 
@@ -609,12 +889,13 @@ Record run_job(const uint32_t desc[16], MemIf& mem) {
         mem.write8(sinr_addr + 2 * k, static_cast<uint8_t>(report & 0xFFu));
         mem.write8(sinr_addr + 2 * k + 1, static_cast<uint8_t>(report >> 8));
       }
+      tasks.push_back(std::move(task.layers));
     }
 
     // Data symbols
     for (int sym = 0; sym < d.s; ++sym) {
       const int occ = (d.two_occ && sym >= d.split) ? 1 : 0;
-      const TaskOut& task = tasks[occ];
+      const std::vector<LayerOut>& layers = tasks[occ];
       const uint32_t s_index = static_cast<uint32_t>(sym);
       const uint32_t iq_addr = d.iq_base + s_index * d.iq_sym_stride + p * d.iq_prb_stride;
       const uint32_t llr_addr = d.llr_base + s_index * d.llr_sym_stride + p * d.llr_prb_stride;
@@ -624,7 +905,7 @@ Record run_job(const uint32_t desc[16], MemIf& mem) {
           y[row] = read_sample(mem, iq_addr + static_cast<uint32_t>(re * pitch + row) * 4);
         }
         for (int k = 0; k < d.n; ++k) {
-          const LayerOut& layer = task.layers[k];
+          const LayerOut& layer = layers[k];
           const Cplx x = equalize(d.m, layer, y);
           int8_t llr[8];
           int sat_bits = 0;
@@ -643,6 +924,8 @@ Record run_job(const uint32_t desc[16], MemIf& mem) {
   rec.sat_count = sat_count;
   rec.singular_count = static_cast<uint16_t>(singular_count);
   rec.floored_count = static_cast<uint16_t>(floored_count);
+  rec.irc_floored_count = static_cast<uint16_t>(irc_floored_count);
+  rec.irc_diag_count = static_cast<uint16_t>(irc_diag_count);
   return rec;
 }
 

@@ -93,6 +93,55 @@ struct TaskOut {
 
 TaskOut run_task(int m, int n, int qm, const Mat& h, uint32_t s2);
 
+// Interference-rejection combining
+enum WhtMode : uint8_t {
+  kWhtZero = 0,
+  kWhtCholesky = 1,
+  kWhtDiagonal = 2,
+};
+
+// Factor of one PRB's covariance; r holds R[i][j] for j <= i, wx is zero above the diagonal
+struct FactorOut {
+  WhtMode mode;
+  bool floored;
+  int e;
+  int wa;
+  uint64_t fl;
+  Mat l;
+  Mat wx;
+  std::vector<int> u;
+  std::vector<uint32_t> y;
+};
+
+FactorOut wht_factor(int m, const Mat& r);
+
+// Whitened channel and noise word of one task
+struct WhitenOut {
+  Mat h;
+  uint32_t noise;
+  int k;
+  int hb;
+};
+
+WhitenOut wht_whiten(int m, int n, const FactorOut& factor, const Mat& h);
+
+// Folded filter row; a ZERO PRB keeps the row as formed
+struct FoldOut {
+  std::vector<Cplx> g;
+  int x;
+};
+
+FoldOut wht_fold(int m, const FactorOut& factor, int k, const std::vector<Cplx>& g, int x);
+
+// One IRC task: whiten, the MMSE task on H~, then fold; layers hold the folded rows
+struct IrcTaskOut {
+  WhitenOut whiten;
+  TaskOut task;
+  std::vector<LayerOut> layers;
+};
+
+IrcTaskOut run_irc_task(int m, int n, int qm, const FactorOut& factor, const Mat& h);
+
 // Memory and jobs
 struct MemIf {
   virtual ~MemIf() = default;
@@ -108,6 +157,8 @@ struct Record {
   uint32_t sat_count;
   uint16_t singular_count;
   uint16_t floored_count;
+  uint16_t irc_floored_count;
+  uint16_t irc_diag_count;
 };
 
 struct Desc {
@@ -119,6 +170,7 @@ struct Desc {
   int s;
   bool two_occ;
   int split;
+  bool irc;
   int prb_start;
   int prb_count;
   uint32_t h_base;
