@@ -1,11 +1,14 @@
 // Model self-test
 
+#include <algorithm>
 #include <cmath>
 #include <complex>
 #include <cstdio>
 #include <map>
 #include <random>
 #include <set>
+#include <string>
+#include <utility>
 #include <vector>
 
 #include "oyx_model.h"
@@ -226,6 +229,571 @@ void test_qr_and_filter() {
   check(negative_diag == 0, "pivots with R diagonal not positive", negative_diag, 0);
   check(worst_mse <= 1e-5, "MSE against double, worst error", worst_mse, 1e-5);
   check(worst_filter <= 1e-3, "filter row against double MMSE, relative", worst_filter, 1e-3);
+}
+
+// Complex Gaussian elimination with partial pivoting, solves A X = B
+DMat solve(DMat a, DMat b) {
+  const size_t n = a.size();
+  const size_t cols = b[0].size();
+  for (size_t i = 0; i < n; ++i) {
+    size_t best = i;
+    for (size_t r = i + 1; r < n; ++r) {
+      if (std::abs(a[r][i]) > std::abs(a[best][i])) {
+        best = r;
+      }
+    }
+    std::swap(a[i], a[best]);
+    std::swap(b[i], b[best]);
+    for (size_t r = 0; r < n; ++r) {
+      if (r == i) {
+        continue;
+      }
+      const cd factor = a[r][i] / a[i][i];
+      for (size_t c = i; c < n; ++c) {
+        a[r][c] -= factor * a[i][c];
+      }
+      for (size_t c = 0; c < cols; ++c) {
+        b[r][c] -= factor * b[i][c];
+      }
+    }
+  }
+  for (size_t i = 0; i < n; ++i) {
+    for (size_t c = 0; c < cols; ++c) {
+      b[i][c] /= a[i][i];
+    }
+  }
+  return b;
+}
+
+DMat identity(size_t n) {
+  DMat out(n, std::vector<cd>(n, 0.0));
+  for (size_t i = 0; i < n; ++i) {
+    out[i][i] = 1.0;
+  }
+  return out;
+}
+
+DMat adjoint(const DMat& a) {
+  DMat out(a[0].size(), std::vector<cd>(a.size()));
+  for (size_t r = 0; r < a.size(); ++r) {
+    for (size_t c = 0; c < a[0].size(); ++c) {
+      out[c][r] = std::conj(a[r][c]);
+    }
+  }
+  return out;
+}
+
+DMat multiply(const DMat& a, const DMat& b) {
+  DMat out(a.size(), std::vector<cd>(b[0].size(), 0.0));
+  for (size_t r = 0; r < a.size(); ++r) {
+    for (size_t k = 0; k < b.size(); ++k) {
+      for (size_t c = 0; c < b[0].size(); ++c) {
+        out[r][c] += a[r][k] * b[k][c];
+      }
+    }
+  }
+  return out;
+}
+
+// Full Hermitian matrix from the model's lower triangle
+DMat hermitian(const oyx::Mat& r) {
+  const size_t m = r.size();
+  DMat out(m, std::vector<cd>(m));
+  for (size_t i = 0; i < m; ++i) {
+    for (size_t j = 0; j <= i; ++j) {
+      out[i][j] = cd(static_cast<double>(r[i][j].re), i == j ? 0.0 : static_cast<double>(r[i][j].im));
+      out[j][i] = std::conj(out[i][j]);
+    }
+  }
+  return out;
+}
+
+// Double Cholesky factor of a positive definite matrix
+DMat double_cholesky(const DMat& r) {
+  const size_t m = r.size();
+  DMat l(m, std::vector<cd>(m, 0.0));
+  for (size_t i = 0; i < m; ++i) {
+    for (size_t j = 0; j <= i; ++j) {
+      cd sum = r[i][j];
+      for (size_t k = 0; k < j; ++k) {
+        sum -= l[i][k] * std::conj(l[j][k]);
+      }
+      l[i][j] = i == j ? cd(std::sqrt(sum.real()), 0.0) : sum / l[j][j];
+    }
+  }
+  return l;
+}
+
+// Double inverse of a lower triangular matrix by forward substitution
+DMat double_lower_inverse(const DMat& l) {
+  const size_t m = l.size();
+  DMat w(m, std::vector<cd>(m, 0.0));
+  for (size_t i = 0; i < m; ++i) {
+    w[i][i] = 1.0 / l[i][i];
+    for (size_t j = 0; j < i; ++j) {
+      cd sum = 0;
+      for (size_t k = j; k < i; ++k) {
+        sum += l[i][k] * w[k][j];
+      }
+      w[i][j] = -sum / l[i][i];
+    }
+  }
+  return w;
+}
+
+// Unbiased IRC filter rows and the diagonal of the error covariance
+void double_irc(const DMat& h, const DMat& r, DMat* filter, std::vector<double>* mse) {
+  const size_t n = h[0].size();
+  const DMat rinv_h = solve(r, h);
+  DMat gram = multiply(adjoint(h), rinv_h);
+  for (size_t i = 0; i < n; ++i) {
+    gram[i][i] += 1.0;
+  }
+  const DMat g = solve(gram, adjoint(rinv_h));
+  const DMat error = solve(gram, identity(n));
+  const DMat gh = multiply(g, h);
+  filter->assign(n, std::vector<cd>(h.size()));
+  mse->assign(n, 0.0);
+  for (size_t k = 0; k < n; ++k) {
+    for (size_t c = 0; c < h.size(); ++c) {
+      (*filter)[k][c] = g[k][c] / gh[k][k].real();
+    }
+    (*mse)[k] = error[k][k].real();
+  }
+}
+
+oyx::Mat lower_triangle(const DMat& r) {
+  const size_t m = r.size();
+  oyx::Mat out(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
+  for (size_t i = 0; i < m; ++i) {
+    for (size_t j = 0; j <= i; ++j) {
+      out[i][j].re = std::lround(r[i][j].real());
+      out[i][j].im = i == j ? 0 : std::lround(r[i][j].imag());
+    }
+  }
+  return out;
+}
+
+// Interference plus noise: s2 (I + sum of INR g g^H), largest diagonal below 2^30
+DMat random_covariance(std::mt19937_64& rng, int m, double s2, int interferers, double inr_db) {
+  std::normal_distribution<double> normal(0.0, std::sqrt(0.5));
+  DMat r = identity(m);
+  for (int j = 0; j < interferers; ++j) {
+    std::vector<cd> g(m);
+    for (auto& value : g) {
+      value = cd(normal(rng), normal(rng));
+    }
+    const double inr = std::pow(10.0, (inr_db - 10.0 * j) / 10.0);
+    for (int a = 0; a < m; ++a) {
+      for (int b = 0; b < m; ++b) {
+        r[a][b] += inr * g[a] * std::conj(g[b]);
+      }
+    }
+  }
+  for (auto& row : r) {
+    for (auto& value : row) {
+      value *= s2;
+    }
+  }
+  return r;
+}
+
+double largest_diagonal(const DMat& r) {
+  double top = 0;
+  for (size_t i = 0; i < r.size(); ++i) {
+    top = std::max(top, r[i][i].real());
+  }
+  return top;
+}
+
+// Model W in units of the IQ scale
+DMat model_w(const oyx::FactorOut& factor) {
+  return to_double(factor.wx, std::ldexp(1.0, factor.e - 34));
+}
+
+// Factor, whitening and fold against double precision on interference channels
+void test_irc_float() {
+  std::printf("IRC factor and filter on interference channels\n");
+  std::mt19937_64 rng(7);
+  const int shapes[][2] = {{1, 1}, {2, 1}, {2, 2}, {3, 3}, {4, 2}, {4, 4}, {8, 4}, {8, 8}};
+  double worst_w = 0;
+  double worst_white = 0;
+  double worst_filter = 0;
+  double worst_mse = 0;
+  double worst_symbol = 0;
+  double sum_symbol = 0;
+  int layers = 0;
+  int not_cholesky = 0;
+  int tasks = 0;
+  for (const auto& shape : shapes) {
+    const int m = shape[0];
+    const int n = shape[1];
+    for (int trial = 0; trial < 100; ++trial) {
+      const double amplitude = 300.0 * std::pow(10.0, (trial % 5) * 0.4);
+      const double snr_db = (trial % 7) * 5.0;
+      double s2 = n * amplitude * amplitude * 2 * std::pow(10.0, -snr_db / 10.0);
+      const int interferers = m == 1 ? 0 : 1 + trial % std::min(4, m - 1);
+      DMat r = random_covariance(rng, m, s2, interferers, -10.0 + (trial % 9) * 5.0);
+      const double top = largest_diagonal(r);
+      double scale = 1.0;
+      if (top > std::ldexp(1.0, 30)) {
+        scale = std::ldexp(1.0, 30) / top;
+      }
+      for (auto& row : r) {
+        for (auto& value : row) {
+          value *= scale;
+        }
+      }
+      const oyx::Mat lower = lower_triangle(r);
+      const DMat rd = hermitian(lower);
+      const oyx::FactorOut factor = oyx::wht_factor(m, lower);
+      if (factor.mode != oyx::kWhtCholesky || factor.floored) {
+        ++not_cholesky;
+        continue;
+      }
+
+      // W against the inverse of a double Cholesky factor
+      const DMat w_ref = double_lower_inverse(double_cholesky(rd));
+      const DMat w = model_w(factor);
+      double w_max = 0;
+      double w_err = 0;
+      for (int i = 0; i < m; ++i) {
+        for (int j = 0; j <= i; ++j) {
+          w_max = std::max(w_max, std::abs(w_ref[i][j]));
+          w_err = std::max(w_err, std::abs(w[i][j] - w_ref[i][j]));
+        }
+      }
+      worst_w = std::max(worst_w, w_err / w_max);
+      const DMat white = multiply(multiply(w, rd), adjoint(w));
+      for (int i = 0; i < m; ++i) {
+        for (int j = 0; j < m; ++j) {
+          worst_white = std::max(worst_white, std::abs(white[i][j] - (i == j ? 1.0 : 0.0)));
+        }
+      }
+
+      // Both occasions of a PRB with channels of different norms
+      for (int occ = 0; occ < 2; ++occ) {
+        const oyx::Mat h = random_h(rng, m, n, amplitude * std::sqrt(scale) * (occ == 0 ? 1.0 : 0.1));
+        const oyx::IrcTaskOut irc = oyx::run_irc_task(m, n, 8, factor, h);
+        if (irc.task.singular) {
+          continue;
+        }
+        ++tasks;
+
+        // Reference at the noise the model used, scaled by its floor
+        const double alpha =
+            std::ldexp(static_cast<double>(irc.task.aug.noise_used), -20 - 2 * irc.whiten.k);
+        DMat r_used = rd;
+        for (auto& row : r_used) {
+          for (auto& value : row) {
+            value *= alpha;
+          }
+        }
+        DMat filter;
+        std::vector<double> mse;
+        const DMat hd = to_double(h, 1.0);
+        double_irc(hd, r_used, &filter, &mse);
+
+        // Received covariance H H^H + R, which weighs the filter error at the symbol
+        DMat received = multiply(hd, adjoint(hd));
+        for (int a = 0; a < m; ++a) {
+          for (int b = 0; b < m; ++b) {
+            received[a][b] += rd[a][b];
+          }
+        }
+        for (int k = 0; k < n; ++k) {
+          const oyx::LayerOut& layer = irc.layers[k];
+          worst_mse = std::max(worst_mse, std::fabs(layer.mse * std::ldexp(1.0, -24) - mse[k]));
+          double row_max = 0;
+          double row_err = 0;
+          for (int c = 0; c < m; ++c) {
+            const cd got = cd(static_cast<double>(layer.g[c].re), static_cast<double>(layer.g[c].im)) *
+                           std::ldexp(1.0, layer.x - 8);
+            row_max = std::max(row_max, std::abs(filter[k][c]));
+            row_err = std::max(row_err, std::abs(got - filter[k][c]));
+          }
+          worst_filter = std::max(worst_filter, row_err / row_max);
+          std::vector<cd> delta(m);
+          for (int c = 0; c < m; ++c) {
+            delta[c] = cd(static_cast<double>(layer.g[c].re), static_cast<double>(layer.g[c].im)) *
+                           std::ldexp(1.0, layer.x - 8) -
+                       filter[k][c];
+          }
+          double power = 0;
+          for (int a = 0; a < m; ++a) {
+            for (int b = 0; b < m; ++b) {
+              power += (delta[a] * received[a][b] * std::conj(delta[b])).real();
+            }
+          }
+          const double own = power * (1.0 - mse[k]) / mse[k];
+          worst_symbol = std::max(worst_symbol, own);
+          sum_symbol += own;
+          ++layers;
+        }
+      }
+    }
+  }
+  std::printf("  %d tasks, %d PRBs left out as floored or not Cholesky\n", tasks, not_cholesky);
+  check(worst_w <= 2e-3, "W against double L^-1, relative to its largest entry", worst_w, 2e-3);
+  check(worst_white <= 8e-3, "W R W^H against I, worst entry error", worst_white, 8e-3);
+  check(worst_mse <= 4e-3, "IRC MSE against double, worst error", worst_mse, 4e-3);
+  check(worst_filter <= 2e-2, "folded filter against double G_irc, relative", worst_filter, 2e-2);
+  const double mean_db = 10.0 * std::log10(sum_symbol / layers);
+  const double worst_db = 10.0 * std::log10(worst_symbol);
+  check(mean_db <= -50.0, "filter error against the layer's own error, mean dB", mean_db, -50.0);
+  check(worst_db <= -30.0, "filter error against the layer's own error, worst dB", worst_db, -30.0);
+}
+
+// Largest and smallest value of each probed quantity
+struct Extremes : oyx::RangeProbe {
+  std::map<std::string, std::pair<int64_t, int64_t>> seen;
+  void note(const char* name, int64_t value) override {
+    auto it = seen.find(name);
+    if (it == seen.end()) {
+      seen[name] = {value, value};
+    } else {
+      it->second.first = std::min(it->second.first, value);
+      it->second.second = std::max(it->second.second, value);
+    }
+  }
+  bool outside(const char* name, int width) const {
+    auto it = seen.find(name);
+    if (it == seen.end()) {
+      return false;
+    }
+    const int64_t top = (static_cast<int64_t>(1) << (width - 1)) - 1;
+    return it->second.second > top || it->second.first < -top - 1;
+  }
+};
+
+oyx::Mat diagonal_r(const std::vector<int64_t>& diagonal) {
+  const int m = static_cast<int>(diagonal.size());
+  oyx::Mat r(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
+  for (int i = 0; i < m; ++i) {
+    r[i][i].re = diagonal[i];
+  }
+  return r;
+}
+
+bool rows_equal(const std::vector<oyx::LayerOut>& a, const std::vector<oyx::LayerOut>& b) {
+  for (size_t k = 0; k < a.size(); ++k) {
+    if (a[k].x != b[k].x || a[k].weight != b[k].weight || a[k].report != b[k].report) {
+      return false;
+    }
+    for (size_t c = 0; c < a[k].g.size(); ++c) {
+      if (a[k].g[c].re != b[k].g[c].re || a[k].g[c].im != b[k].g[c].im) {
+        return false;
+      }
+    }
+  }
+  return true;
+}
+
+// ZERO and DIAGONAL modes, and R = s2 I against the MMSE task
+void test_irc_modes() {
+  std::printf("IRC modes\n");
+  std::mt19937_64 rng(11);
+
+  // Zero or negative diagonal: H passes unwhitened with zero noise
+  int zero_wrong = 0;
+  const std::vector<std::vector<int64_t>> zero_diagonals = {
+      {0}, {0, 0, 0}, {-5, 0, -1, -2147483647 - 1}, {-1, -1, -1, -1, -1, -1, -1, -1}};
+  for (const auto& diagonal : zero_diagonals) {
+    const int m = static_cast<int>(diagonal.size());
+    oyx::Mat r = diagonal_r(diagonal);
+    for (int i = 1; i < m; ++i) {
+      r[i][0] = oyx::Cplx{123456, -654321};
+    }
+    const oyx::FactorOut factor = oyx::wht_factor(m, r);
+    const oyx::Mat h = random_h(rng, m, m, 1000.0);
+    const oyx::IrcTaskOut irc = oyx::run_irc_task(m, m, 4, factor, h);
+    const oyx::TaskOut plain = oyx::run_task(m, m, 4, h, 0);
+    const bool same_h = std::equal(h.begin(), h.end(), irc.whiten.h.begin(), [](const auto& a, const auto& b) {
+      return std::equal(a.begin(), a.end(), b.begin(),
+                        [](const oyx::Cplx& x, const oyx::Cplx& y) { return x.re == y.re && x.im == y.im; });
+    });
+    const bool ok = factor.mode == oyx::kWhtZero && !factor.floored && irc.whiten.noise == 0 &&
+                    same_h && rows_equal(irc.layers, plain.layers);
+    zero_wrong += ok ? 0 : 1;
+  }
+  check(zero_wrong == 0, "ZERO PRBs differing from the MMSE task at zero noise", zero_wrong, 0);
+
+  // Indefinite R of the design review and a negative diagonal entry
+  const int64_t unit = 1 << 20;
+  oyx::Mat indefinite = diagonal_r({unit, unit, unit});
+  indefinite[1][0].re = 2 * unit;
+  indefinite[2][1].re = 2 * unit;
+  const oyx::FactorOut diag = oyx::wht_factor(3, indefinite);
+  bool diag_ok = diag.mode == oyx::kWhtDiagonal && !diag.floored;
+  for (int i = 0; i < 3; ++i) {
+    for (int j = 0; j < i; ++j) {
+      diag_ok = diag_ok && diag.wx[i][j].re == 0 && diag.wx[i][j].im == 0;
+    }
+    const double expect = std::ldexp(1.0, 34) / std::sqrt(std::ldexp(1.0, 20 + 2 * diag.e));
+    diag_ok = diag_ok && std::fabs(diag.wx[i][i].re - expect) <= 1.0 && diag.wx[i][i].im == 0;
+  }
+  check(diag_ok, "indefinite 3x3 R whitened by its diagonal", diag.mode, oyx::kWhtDiagonal);
+
+  oyx::Mat negative = diagonal_r({1 << 24, -(1 << 24), 1 << 20});
+  const oyx::FactorOut neg = oyx::wht_factor(3, negative);
+  const int64_t floor_word = neg.wx[1][1].re;
+  const double floor_expect = std::ldexp(1.0, 34) / std::sqrt(static_cast<double>(neg.fl));
+  check(neg.mode == oyx::kWhtDiagonal && std::fabs(floor_word - floor_expect) <= 1.0,
+        "negative diagonal entry whitened at the pivot floor", static_cast<double>(floor_word),
+        floor_expect);
+
+  // A pivot negative only by rounding is floored, not DIAGONAL
+  oyx::Mat rank_one(2, std::vector<oyx::Cplx>(2, oyx::Cplx{0, 0}));
+  rank_one[0][0].re = 1 << 30;
+  rank_one[1][1].re = 1 << 30;
+  rank_one[1][0].re = (1 << 30) + 1;
+  const oyx::FactorOut barely = oyx::wht_factor(2, rank_one);
+  check(barely.mode == oyx::kWhtCholesky && barely.floored, "pivot slightly below zero floored",
+        barely.mode, oyx::kWhtCholesky);
+
+  // R = s2 I against the MMSE task at s2, close but not bit-exact
+  double worst_filter = 0;
+  double worst_mse = 0;
+  int reports_apart = 0;
+  const int shapes[][2] = {{1, 1}, {2, 2}, {3, 3}, {4, 2}, {4, 4}, {8, 4}, {8, 8}};
+  for (const auto& shape : shapes) {
+    const int m = shape[0];
+    const int n = shape[1];
+    for (int trial = 0; trial < 100; ++trial) {
+      const double amplitude = 300.0 * std::pow(10.0, (trial % 5) * 0.4);
+      const double snr_db = (trial % 7) * 5.0;
+      const uint32_t s2 = static_cast<uint32_t>(
+          std::max(1.0, std::round(n * amplitude * amplitude * 2 * std::pow(10.0, -snr_db / 10.0))));
+      const oyx::Mat h = random_h(rng, m, n, amplitude);
+      const oyx::FactorOut factor =
+          oyx::wht_factor(m, diagonal_r(std::vector<int64_t>(m, static_cast<int64_t>(s2))));
+      const oyx::IrcTaskOut irc = oyx::run_irc_task(m, n, 8, factor, h);
+      const oyx::TaskOut plain = oyx::run_task(m, n, 8, h, s2);
+      for (int k = 0; k < n; ++k) {
+        const oyx::LayerOut& a = irc.layers[k];
+        const oyx::LayerOut& b = plain.layers[k];
+        double row_max = 0;
+        double row_err = 0;
+        for (int c = 0; c < m; ++c) {
+          const cd ga = cd(static_cast<double>(a.g[c].re), static_cast<double>(a.g[c].im)) *
+                        std::ldexp(1.0, a.x - 8);
+          const cd gb = cd(static_cast<double>(b.g[c].re), static_cast<double>(b.g[c].im)) *
+                        std::ldexp(1.0, b.x - 8);
+          row_max = std::max(row_max, std::abs(gb));
+          row_err = std::max(row_err, std::abs(ga - gb));
+        }
+        worst_filter = std::max(worst_filter, row_err / row_max);
+        worst_mse = std::max(worst_mse, std::fabs((static_cast<double>(a.mse) - b.mse) / b.mse));
+        const double sinr_db = 10.0 * std::log10(std::max(b.report, 1u) / 16.0);
+        const double apart = std::fabs(10.0 * std::log10(std::max(a.report, 1u) / 16.0) - sinr_db);
+        const uint32_t steps = a.report > b.report ? a.report - b.report : b.report - a.report;
+        reports_apart += (b.report >= 16 && apart > 0.05 && steps > 1) ? 1 : 0;
+      }
+    }
+  }
+  check(worst_filter <= 2e-3, "R = s2 I folded filter against MMSE, relative", worst_filter, 2e-3);
+  check(worst_mse <= 2e-3, "R = s2 I MSE against MMSE, relative", worst_mse, 2e-3);
+  check(reports_apart == 0, "R = s2 I reports above 0 dB over 1 LSB and 0.05 dB apart", reports_apart, 0);
+}
+
+// Every saturation and limit of the IRC arithmetic reached by a constructed input
+void test_irc_limits() {
+  std::printf("IRC limits\n");
+  Extremes probe;
+  oyx::set_range_probe(&probe);
+
+  // Rank-one R at the top of the range saturates the first rounding of L
+  oyx::Mat rank_one(2, std::vector<oyx::Cplx>(2, oyx::Cplx{(1 << 30) - 1, 0}));
+  rank_one[0][1] = oyx::Cplx{0, 0};
+  const oyx::FactorOut top = oyx::wht_factor(2, rank_one);
+  const bool l_inner = probe.outside("irc_P", 24);
+  check(l_inner && top.mode == oyx::kWhtCholesky && top.floored && top.l[1][0].re == (1 << 23) - 1,
+        "rank-one R: rnd(P) saturated, pivot floored", static_cast<double>(top.l[1][0].re),
+        (1 << 23) - 1);
+
+  // Off-diagonal entry above sqrt(Rd[i] Rd[j]) saturates L itself
+  probe.seen.clear();
+  oyx::Mat strong = diagonal_r({1 << 29, 1 << 30});
+  strong[1][0].re = 2147483647;
+  const oyx::FactorOut over = oyx::wht_factor(2, strong);
+  check(probe.outside("irc_L", 24) && over.mode == oyx::kWhtDiagonal,
+        "indefinite R: L saturated, then DIAGONAL", over.mode, oyx::kWhtDiagonal);
+
+  // Pivot 1 at the floor and a strong L[2][1] with pivot 2 at the floor give W past 24 bits
+  const int64_t big = 1 << 30;
+  oyx::Mat near = diagonal_r({big, big, big});
+  near[1][0].re = big - 512;
+  near[2][0].re = big / 2;
+  near[2][1].re = big / 2 - 256 + (1 << 19);
+  const oyx::FactorOut first = oyx::wht_factor(3, near);
+  const double unit = std::ldexp(1.0, 2 * first.e);
+  near[2][2].re = std::llround(
+      (static_cast<double>(first.l[2][0].re) * first.l[2][0].re +
+       static_cast<double>(first.l[2][0].im) * first.l[2][0].im +
+       static_cast<double>(first.l[2][1].re) * first.l[2][1].re +
+       static_cast<double>(first.l[2][1].im) * first.l[2][1].im) /
+      unit);
+  probe.seen.clear();
+  const oyx::FactorOut chain = oyx::wht_factor(3, near);
+  const bool w_saturated = chain.mode == oyx::kWhtCholesky && probe.outside("irc_S", 24);
+  check(w_saturated && chain.floored, "two pivots at the floor: rnd(S) saturated in CHOLESKY",
+        w_saturated, 1);
+  check(probe.outside("irc_Wx", 24), "the same case saturates the W word", probe.outside("irc_Wx", 24), 1);
+
+  // Task shift at its cap, and below zero with a zero noise word
+  const oyx::FactorOut unit_r = oyx::wht_factor(2, diagonal_r({1, 1}));
+  oyx::Mat tiny(2, std::vector<oyx::Cplx>(2, oyx::Cplx{1, 0}));
+  oyx::Mat full(2, std::vector<oyx::Cplx>(2, oyx::Cplx{-32768, 32767}));
+  const oyx::WhitenOut capped = oyx::wht_whiten(2, 2, oyx::wht_factor(2, diagonal_r({1 << 30, 1 << 30})), tiny);
+  const oyx::WhitenOut below = oyx::wht_whiten(2, 2, unit_r, full);
+  const oyx::WhitenOut empty = oyx::wht_whiten(2, 2, unit_r, oyx::Mat(2, std::vector<oyx::Cplx>(2, oyx::Cplx{0, 0})));
+  check(capped.k == 15 && capped.noise == (1u << 30), "k_t capped at 15, noise word 4^15", capped.k, 15);
+  check(below.k < 0 && below.noise == 0, "k_t below zero gives a zero noise word", below.k, -1);
+  check(empty.k == 15, "all-zero H takes k_t = 15", empty.k, 15);
+
+  // H~ at the edge of 16 bits: W word 4095 and H parts of 32767
+  int64_t h_peak = 0;
+  for (int64_t rd = (1 << 30) + (1 << 16); rd < 2147483647 && h_peak == 0; rd += 1 << 16) {
+    const oyx::FactorOut edge = oyx::wht_factor(1, diagonal_r({rd}));
+    if (edge.wx[0][0].re != 4095) {
+      continue;
+    }
+    const oyx::WhitenOut white = oyx::wht_whiten(1, 1, edge, oyx::Mat(1, {oyx::Cplx{32767, -32767}}));
+    h_peak = std::max<int64_t>({white.h[0][0].re, -white.h[0][0].re, white.h[0][0].im, -white.h[0][0].im});
+  }
+  check(h_peak >= 32700 && h_peak <= 32767, "H~ at the top of the 16-bit range, inside it",
+        static_cast<double>(h_peak), 32767);
+
+  // Folded mantissa rounding up to 2^15 is saturated
+  bool mantissa_saturated = false;
+  oyx::FactorOut single{};
+  for (int64_t rd = 2; rd < 1000 && !mantissa_saturated; ++rd) {
+    single = oyx::wht_factor(1, diagonal_r({rd}));
+    for (int64_t value = 16384; value < 32768 && !mantissa_saturated; ++value) {
+      const int64_t sf = value * single.wx[0][0].re;
+      int sh = -15;
+      for (int64_t rest = sf; rest != 0; rest >>= 1) {
+        ++sh;
+      }
+      const int64_t rounded = sh > 0 ? (sf + (static_cast<int64_t>(1) << (sh - 1))) >> sh : sf;
+      if (rounded == 32768) {
+        const oyx::FoldOut fold = oyx::wht_fold(1, single, 0, {oyx::Cplx{value, 0}}, 0);
+        mantissa_saturated = fold.g[0].re == 32767;
+      }
+    }
+  }
+  check(mantissa_saturated, "folded mantissa rounded to 2^15 saturated", mantissa_saturated, 1);
+
+  // Folded exponent clamped at both ends of 8 bits
+  const oyx::FactorOut weak = oyx::wht_factor(1, diagonal_r({1}));
+  const oyx::FoldOut low = oyx::wht_fold(1, single, -15, {oyx::Cplx{1, 0}}, -120);
+  const oyx::FoldOut high = oyx::wht_fold(1, weak, 15, {oyx::Cplx{32767, 32767}}, 120);
+  check(low.x == -128 && high.x == 127, "folded exponent clamped to -128 and 127", low.x, -128);
+
+  // Exponent e at both ends
+  check(oyx::wht_factor(1, diagonal_r({1})).e == 22 && oyx::wht_factor(1, diagonal_r({2147483647})).e == 7,
+        "PRB exponent e from 22 (Rd = 1) to 7 (Rd = 2^31 - 1)", 22, 22);
+  oyx::set_range_probe(nullptr);
 }
 
 // Known demapper values and bit order
@@ -475,6 +1043,131 @@ void test_layout() {
         expected_writes);
 }
 
+// IRC job through memory: covariance item, record word 6 and the alignment rule
+void test_irc_job() {
+  std::printf("IRC job\n");
+  const int m = 4;
+  const int n = 2;
+  const int qm = 4;
+  const int s = 2;
+  const uint32_t prb_start = 20;
+  const uint32_t cov_base = 0x200000u;
+  const uint32_t cov_stride = 0x140u;
+  uint32_t desc[16] = {0x0C0Cu,
+                       m | (n << 4) | (qm << 8) | (s << 12) | (1u << 16) | (1u << 17) | (1u << 20),
+                       prb_start | (4u << 16),
+                       0x100000u, 0x40u, 0x20u, cov_base, cov_stride, 0x300000u, 0x4000u, 0x200u,
+                       0x400000u, 0x2000u, 0x100u, 0x500000u, 0x40u};
+  check(oyx::check_desc(desc), "IRC descriptor with aligned covariance accepted", 1, 1);
+
+  // Covariances: interference plus noise, rank one, indefinite and zero
+  std::mt19937_64 rng(13);
+  std::vector<oyx::Mat> covs;
+  covs.push_back(lower_triangle(random_covariance(rng, m, 5000.0, 2, 20.0)));
+  oyx::Mat rank_one(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
+  for (int i = 0; i < m; ++i) {
+    for (int j = 0; j <= i; ++j) {
+      rank_one[i][j].re = 1 << 24;
+    }
+  }
+  covs.push_back(rank_one);
+  oyx::Mat indefinite = diagonal_r({1 << 20, 1 << 20, 1 << 20, 1 << 20});
+  indefinite[1][0].re = 2 << 20;
+  covs.push_back(indefinite);
+  covs.push_back(diagonal_r({0, -3, 0, 0}));
+
+  TestMem mem;
+  for (uint32_t p = 0; p < 4; ++p) {
+    const uint32_t item = cov_base + (prb_start + p) * cov_stride;
+    for (int i = 0; i < m; ++i) {
+      for (int j = 0; j <= i; ++j) {
+        const uint32_t entry = item + static_cast<uint32_t>(i * (i + 1) / 2 + j) * 8;
+        const uint32_t parts[2] = {static_cast<uint32_t>(covs[p][i][j].re),
+                                   static_cast<uint32_t>(i == j ? 0x7FFF0001 : covs[p][i][j].im)};
+        for (int part = 0; part < 2; ++part) {
+          for (uint32_t byte = 0; byte < 4; ++byte) {
+            mem.data[entry + 4 * part + byte] = static_cast<uint8_t>(parts[part] >> (8 * byte));
+          }
+        }
+      }
+    }
+  }
+  const oyx::Record rec = oyx::run_job(desc, mem);
+  check(rec.status == oyx::kStatusOk && rec.irc_floored_count == 1 && rec.irc_diag_count == 1,
+        "record word 6: one floored PRB, one DIAGONAL PRB", rec.irc_floored_count * 16 + rec.irc_diag_count,
+        17);
+
+  // LLRs rebuilt from the IRC task functions, diagonal imaginary parts ignored
+  auto word = [&](uint32_t a) {
+    uint32_t value = 0;
+    for (uint32_t byte = 0; byte < 4; ++byte) {
+      auto it = mem.data.find(a + byte);
+      value |= static_cast<uint32_t>(it == mem.data.end() ? fill(a + byte) : it->second) << (8 * byte);
+    }
+    return value;
+  };
+  int wrong = 0;
+  for (uint32_t p = 0; p < 4; ++p) {
+    const uint32_t prb = prb_start + p;
+    const oyx::FactorOut factor = oyx::wht_factor(m, covs[p]);
+    std::vector<oyx::IrcTaskOut> tasks;
+    for (uint32_t o = 0; o < 2; ++o) {
+      oyx::Mat h(m, std::vector<oyx::Cplx>(n));
+      for (int r = 0; r < m; ++r) {
+        for (int c = 0; c < n; ++c) {
+          const uint32_t w = word(0x100000u + prb * 0x40u + o * 0x20u + (r * n + c) * 4);
+          h[r][c] = oyx::Cplx{static_cast<int16_t>(w & 0xFFFFu), static_cast<int16_t>(w >> 16)};
+        }
+      }
+      tasks.push_back(oyx::run_irc_task(m, n, qm, factor, h));
+    }
+    for (int sym = 0; sym < s; ++sym) {
+      const oyx::IrcTaskOut& task = tasks[sym < 1 ? 0 : 1];
+      for (int re = 0; re < 12; ++re) {
+        std::vector<oyx::Cplx> y(m);
+        for (int r = 0; r < m; ++r) {
+          const uint32_t w = word(0x300000u + sym * 0x4000u + prb * 0x200u + (re * 4 + r) * 4);
+          y[r] = oyx::Cplx{static_cast<int16_t>(w & 0xFFFFu), static_cast<int16_t>(w >> 16)};
+        }
+        for (int k = 0; k < n; ++k) {
+          int8_t llr[8];
+          const oyx::LayerOut& layer = task.layers[k];
+          oyx::demap(qm, oyx::equalize(m, layer, y), layer.wm, layer.we, llr, nullptr);
+          for (int b = 0; b < qm; ++b) {
+            const uint32_t a = 0x400000u + sym * 0x2000u + prb * 0x100u + re * n * qm + k * qm + b;
+            wrong += static_cast<int8_t>(mem.data[a]) != llr[b] ? 1 : 0;
+          }
+        }
+      }
+    }
+  }
+  check(wrong == 0, "IRC job bytes differing from the task functions", wrong, 0);
+
+  // Covariance item alignment, needed with IRC only
+  int misaligned_accepted = 0;
+  const uint32_t bad_values[][2] = {{6, cov_base + 4}, {6, cov_base + 16}, {7, cov_stride + 4}, {7, 0x124u}};
+  for (const auto& bad : bad_values) {
+    uint32_t irc[16];
+    std::copy(desc, desc + 16, irc);
+    irc[bad[0]] = bad[1];
+    TestMem untouched;
+    const oyx::Record bad_rec = oyx::run_job(irc, untouched);
+    misaligned_accepted += (bad_rec.status != oyx::kStatusInvalidDescriptor || untouched.reads != 0) ? 1 : 0;
+    irc[1] &= ~(1u << 17);
+    misaligned_accepted += oyx::check_desc(irc) ? 0 : 1;
+  }
+  check(misaligned_accepted == 0, "covariance alignment enforced with IRC only", misaligned_accepted, 0);
+
+  // MMSE records keep word 6 at zero
+  uint32_t mmse[16];
+  std::copy(desc, desc + 16, mmse);
+  mmse[1] &= ~(1u << 17);
+  TestMem plain;
+  const oyx::Record mmse_rec = oyx::run_job(mmse, plain);
+  check(mmse_rec.irc_floored_count == 0 && mmse_rec.irc_diag_count == 0, "MMSE job word 6 zero",
+        mmse_rec.irc_floored_count + mmse_rec.irc_diag_count, 0);
+}
+
 }  // namespace
 
 int main() {
@@ -484,6 +1177,10 @@ int main() {
   test_demap();
   test_jobs();
   test_layout();
+  test_irc_float();
+  test_irc_modes();
+  test_irc_limits();
+  test_irc_job();
   std::printf("selftest: %d checks, %d failed\n", g_checks, g_failures);
   return g_failures == 0 ? 0 : 1;
 }
