@@ -4,6 +4,7 @@
 import argparse
 import os
 import sys
+import time
 
 import numpy as np
 from py3gpp import nrSymbolDemodulate
@@ -85,13 +86,7 @@ def check_py3gpp_soft(task, x_ref, llr_ref):
     return misses, int(np.sum(used))
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--channels", type=int, default=2000)
-    parser.add_argument("--seed", type=int, default=2024)
-    parser.add_argument("--spread-channels", type=int, default=500)
-    args = parser.parse_args()
-
+def mmse_part(args):
     # Figure (a) is taken over the Rayleigh and correlated channels alone. The
     # extra channels with a 20 dB layer power spread feed (b) and (c) and get
     # their own symbol-error figure, which is printed but is not the target.
@@ -274,6 +269,172 @@ def main():
             known_zero = True
         else:
             misses.append("(d) zero LLRs")
+
+    return misses, known_zero, lost
+
+
+def irc_part(args):
+    """IRC channels against the float IRC filter on the same quantized R."""
+    print(f"\naccuracy IRC: {args.irc_channels} PRBs of the interference channel set, seed "
+          f"{args.irc_seed}, {RE_PER_CHANNEL} REs per task")
+    start = time.monotonic()
+    misses = []
+    sq_err = []
+    channel_err = []
+    groups = {}
+    by_sinr = {band: [] for band in SINR_BANDS}
+    sign_total = 0
+    sign_agree = 0
+    sign_misses = []
+    sinr_err = []
+    zero_lost = 0
+    worst_float = 0.0
+    clipped = 0
+    cov_clipped = 0
+    modes = {}
+    irc_floored = 0
+    floored = 0
+    singular = 0
+    saturated_x = 0
+    tasks = 0
+    shifts = []
+
+    def group(name, err):
+        groups.setdefault(name, []).append(err.reshape(-1))
+
+    for index, prb in reference.interference_set(args.irc_channels, RE_PER_CHANNEL, args.irc_seed):
+        m, n, qm = prb["m"], prb["n"], prb["qm"]
+        out = oyx_model.run_irc_prb(prb["r"], prb["h"], qm, prb["y"])
+        r = reference.cov_full(prb["r"], m)
+        clipped += prb["clipped"]
+        cov_clipped += prb["cov_clipped"]
+        modes[out["mode"]] = modes.get(out["mode"], 0) + 1
+        irc_floored += out["irc_floored"]
+        prb_err = []
+        for t in range(prb["occasions"]):
+            h, y = prb["h"][t], prb["y"][t]
+            g, mse_ref, sinr_ref = reference.irc(h, r)
+            x_ref = y @ g.T
+            g_qr, _ = reference.sqrt_irc(h, r)
+            worst_float = max(worst_float, float(np.max(np.abs(g_qr - g)) / np.max(np.abs(g))))
+            x_model = out["x"][t] / 256.0
+            floored += out["floored"][t]
+            singular += out["singular"][t]
+            tasks += 1
+            shifts.append(out["k"][t])
+
+            # Equalized symbols
+            err = np.abs(x_model - x_ref) ** 2
+            sq_err.append(err.reshape(-1))
+            prb_err.append(err.reshape(-1))
+            group(f"M = {m}", err)
+            group("R exact" if not prb["estimated"] else f"R from {reference.RESIDUAL_SAMPLES} samples", err)
+            group(f"{prb['streams']} interfering streams", err)
+            group("two occasions with a norm step" if prb["step_db"] else
+                  f"{prb['occasions']} occasion{'s' if prb['occasions'] == 2 else ''}, no step", err)
+            saturated_x += int(np.sum(np.abs(out["x"][t].real) >= 32767)
+                               + np.sum(np.abs(out["x"][t].imag) >= 32767))
+            with np.errstate(divide="ignore", invalid="ignore"):
+                layer_db = 10 * np.log10(sinr_ref)
+            for band in SINR_BANDS:
+                chosen = (layer_db >= band[0]) & (layer_db < band[1])
+                by_sinr[band].append(err[:, chosen].reshape(-1))
+
+            # LLR signs
+            llr_ref = reference.maxlog_llr(x_ref, sinr_ref, qm)
+            llr_model = out["llr"][t].astype(float)
+            used = np.abs(llr_ref) > 1
+            agree = (np.sign(llr_model) == np.sign(llr_ref)) & used
+            sign_total += int(np.sum(used))
+            sign_agree += int(np.sum(agree))
+            for pos in zip(*np.nonzero(used & ~agree)):
+                sign_misses.append((abs(llr_ref[pos]), index, t, pos, llr_ref[pos], llr_model[pos]))
+            zero_lost += int(np.sum((llr_model == 0) & (np.abs(llr_ref) * LLR_UNITS >= 1.0)))
+
+            # Reported SINR
+            for k in range(n):
+                sinr_db = 10 * np.log10(sinr_ref[k]) if sinr_ref[k] > 0 else -np.inf
+                if 0.0 <= sinr_db <= 30.0:
+                    report = out["report"][t][k] / 16.0
+                    got_db = 10 * np.log10(report) if report > 0 else -np.inf
+                    sinr_err.append((abs(got_db - sinr_db), index, t, k, sinr_db, got_db))
+        channel_err.append((float(np.mean(np.concatenate(prb_err))), index, prb, out))
+
+        if (index + 1) % 500 == 0:
+            print(f"  {index + 1} PRBs done")
+
+    print(f"float references: SciPy Cholesky and QR filter against NumPy solve, worst relative "
+          f"difference {worst_float:.2e} (target 1e-9)")
+    if worst_float > 1e-9:
+        misses.append("IRC float references disagree")
+    print(f"PRB modes: " + ", ".join(f"{name} {modes.get(name, 0)}"
+                                     for name in oyx_model.WHT_MODES.values())
+          + f", floored pivots in {irc_floored} PRBs")
+    print(f"{tasks} tasks: floored {floored}, singular {singular}, task shift k_t {min(shifts)} to "
+          f"{max(shifts)}; clipped 16-bit parts {clipped}, clipped covariance parts {cov_clipped}")
+
+    # Figure (a)
+    mean_err_db = 10 * np.log10(np.mean(np.concatenate(sq_err)))
+    ok_a = mean_err_db <= TARGET_ERROR_DB
+    print(f"(a) IRC mean equalized-symbol error {mean_err_db:.1f} dB of Es over {tasks} tasks, "
+          f"target <= {TARGET_ERROR_DB} dB: {'pass' if ok_a else 'MISS'}")
+    for name in sorted(groups):
+        values = np.concatenate(groups[name])
+        print(f"    {name}: {10 * np.log10(np.mean(values)):.1f} dB over {len(groups[name])} tasks")
+    for band in SINR_BANDS:
+        values = np.concatenate(by_sinr[band])
+        if values.size:
+            print(f"    layers with float SINR {band[0]} to {band[1]} dB: "
+                  f"{10 * np.log10(np.mean(values)):.1f} dB over {values.size} symbols")
+    print(f"    saturated parts of x: {saturated_x}")
+    print("    worst PRBs:")
+    for err, index, prb, out in sorted(channel_err, key=lambda item: -item[0])[:5]:
+        print(f"    PRB {index}: {10 * np.log10(err):.1f} dB, {prb['m']}x{prb['n']} qm {prb['qm']} "
+              f"snr {prb['snr_db']:.1f} dB, {prb['streams']} streams at "
+              f"{', '.join(f'{value:.0f}' for value in prb['inr_db'])} dB, "
+              f"{'estimated' if prb['estimated'] else 'exact'} R, step {prb['step_db']:.0f} dB, "
+              f"{out['mode']} e {out['e']} k_t {out['k']}")
+    if not ok_a:
+        misses.append("IRC (a) symbol error")
+
+    # Figure (b)
+    rate = sign_agree / max(sign_total, 1)
+    ok_b = rate >= TARGET_SIGN_AGREEMENT and sign_total > 0
+    print(f"(b) IRC LLR sign agreement {100 * rate:.4f}% of {sign_total} bits with |LLR| > 1, "
+          f"target >= {100 * TARGET_SIGN_AGREEMENT:.1f}%: {'pass' if ok_b else 'MISS'}")
+    print(f"    {sign_total - sign_agree} disagreements; largest float LLRs among them:")
+    for magnitude, index, t, pos, ref, got in sorted(sign_misses, key=lambda item: -item[0])[:5]:
+        print(f"    PRB {index} task {t} RE {pos[0]} layer {pos[1]} bit {pos[2]}: float {ref:.2f}, "
+              f"model {got:.0f}")
+    print(f"    LLRs output as zero whose float LLR is at least 1 unit: {zero_lost} (information)")
+    if not ok_b:
+        misses.append("IRC (b) LLR signs")
+
+    # Figure (c)
+    worst = max((item[0] for item in sinr_err), default=np.inf)
+    ok_c = worst <= TARGET_SINR_DB
+    print(f"(c) IRC reported SINR worst error {worst:.3f} dB over {len(sinr_err)} layers with true "
+          f"SINR 0 to 30 dB, target <= {TARGET_SINR_DB} dB: {'pass' if ok_c else 'MISS'}")
+    for err, index, t, k, ref_db, got_db in sorted(sinr_err, key=lambda item: -item[0])[:5]:
+        print(f"    PRB {index} task {t} layer {k}: float {ref_db:.2f} dB, reported {got_db:.2f} dB")
+    if not ok_c:
+        misses.append("IRC (c) SINR")
+
+    print(f"accuracy IRC: {time.monotonic() - start:.1f} s")
+    return misses
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--channels", type=int, default=2000)
+    parser.add_argument("--seed", type=int, default=2024)
+    parser.add_argument("--spread-channels", type=int, default=500)
+    parser.add_argument("--irc-channels", type=int, default=2000)
+    parser.add_argument("--irc-seed", type=int, default=reference.IRC_SEED)
+    args = parser.parse_args()
+
+    misses, known_zero, lost = mmse_part(args)
+    misses += irc_part(args)
 
     if misses:
         print("accuracy: MISS on " + ", ".join(misses))

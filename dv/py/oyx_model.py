@@ -44,6 +44,30 @@ def lib():
         ptr(np.int32, flags="C_CONTIGUOUS"),
     ]
     handle.oyx_c_task.restype = ctypes.c_int
+    handle.oyx_c_irc_prb.argtypes = [
+        ctypes.c_int,
+        ctypes.c_int,
+        ctypes.c_int,
+        ctypes.c_int,
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int16, flags="C_CONTIGUOUS"),
+        ctypes.c_int,
+        ptr(np.int16, flags="C_CONTIGUOUS"),
+        ptr(np.int16, flags="C_CONTIGUOUS"),
+        ptr(np.uint32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.uint32, flags="C_CONTIGUOUS"),
+        ptr(np.uint32, flags="C_CONTIGUOUS"),
+        ptr(np.uint32, flags="C_CONTIGUOUS"),
+        ptr(np.int16, flags="C_CONTIGUOUS"),
+        ptr(np.int8, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+    ]
+    handle.oyx_c_irc_prb.restype = ctypes.c_int
     handle.oyx_c_run_job.argtypes = [
         ptr(np.uint32, flags="C_CONTIGUOUS"),
         ptr(np.uint8, flags="C_CONTIGUOUS"),
@@ -108,6 +132,77 @@ def run_task(h, s2, qm, y):
         "floored": bool(flags[1]),
         "sat_count": int(flags[2]),
         "v": int(flags[3]),
+    }
+
+
+def _complex(values):
+    return values[..., 0] + 1j * values[..., 1]
+
+
+WHT_MODES = {0: "ZERO", 1: "CHOLESKY", 2: "DIAGONAL"}
+
+
+def run_irc_prb(r_lower, h_list, qm, y_list):
+    """Run one IRC PRB of one or two tasks.
+
+    r_lower is the lower triangle of R row by row, and h_list and y_list hold
+    the M x N channel and the RE x M samples of each task, all complex with
+    integer parts. Per-task results are lists in task order.
+    """
+    tasks = len(h_list)
+    m, n = h_list[0].shape
+    num_re = y_list[0].shape[0]
+    r_lower = np.asarray(r_lower)
+    r_parts = np.empty((r_lower.size, 2), dtype=np.int32)
+    r_parts[:, 0] = r_lower.real
+    r_parts[:, 1] = r_lower.imag
+    h_white = np.zeros(tasks * m * n * 2, dtype=np.int16)
+    noise = np.zeros(tasks, dtype=np.uint32)
+    shift = np.zeros(tasks, dtype=np.int32)
+    prb = np.zeros(4, dtype=np.int32)
+    wx = np.zeros(m * m * 2, dtype=np.int32)
+    g = np.zeros(tasks * n * m * 2, dtype=np.int32)
+    exponent = np.zeros(tasks * n, dtype=np.int32)
+    report = np.zeros(tasks * n, dtype=np.uint32)
+    weight = np.zeros(tasks * n, dtype=np.uint32)
+    mse = np.zeros(tasks * n, dtype=np.uint32)
+    x = np.zeros(tasks * num_re * n * 2, dtype=np.int16)
+    llr = np.zeros(tasks * num_re * n * qm, dtype=np.int8)
+    flags = np.zeros(8, dtype=np.int32)
+    status = lib().oyx_c_irc_prb(
+        m, n, qm, tasks, np.ascontiguousarray(r_parts.reshape(-1)),
+        np.concatenate([_interleave(h) for h in h_list]), num_re,
+        np.concatenate([_interleave(y) for y in y_list]),
+        h_white, noise, shift, prb, wx, g, exponent, report, weight, mse, x, llr, flags,
+    )
+    if status != 0:
+        raise ValueError(f"oyx_c_irc_prb refused M {m} N {n} with {tasks} tasks")
+    h_white = _complex(h_white.reshape(tasks, m, n, 2))
+    g = _complex(g.reshape(tasks, n, m, 2))
+    x = _complex(x.reshape(tasks, num_re, n, 2))
+    llr = llr.reshape(tasks, num_re, n, qm)
+    per_layer = [value.reshape(tasks, n) for value in (exponent, report, weight, mse)]
+    flags = flags.reshape(2, 4)
+    return {
+        "mode": WHT_MODES[int(prb[0])],
+        "e": int(prb[1]),
+        "irc_floored": bool(prb[2]),
+        "wa": int(prb[3]),
+        "wx": _complex(wx.reshape(m, m, 2)),
+        "h_white": list(h_white),
+        "noise": [int(value) for value in noise],
+        "k": [int(value) for value in shift],
+        "g": list(g),
+        "exponent": list(per_layer[0]),
+        "report": list(per_layer[1]),
+        "weight": list(per_layer[2]),
+        "mse": list(per_layer[3]),
+        "x": list(x),
+        "llr": list(llr),
+        "singular": [bool(flags[t, 0]) for t in range(tasks)],
+        "floored": [bool(flags[t, 1]) for t in range(tasks)],
+        "sat_count": [int(flags[t, 2]) for t in range(tasks)],
+        "v": [int(flags[t, 3]) for t in range(tasks)],
     }
 
 

@@ -121,3 +121,209 @@ def maxlog_llr(x, sinr, qm):
         d1 = np.min(np.where(bits[:, b] == 1, dist, np.inf), axis=-1)
         llr[..., b] = (d1 - d0) * sinr[None, :]
     return llr
+
+
+# Interference channel set
+IRC_SEED = 2031
+IRC_SHAPES = [(m, n) for m in range(1, 9) for n in range(1, m + 1)] + [(4, 4), (8, 8)]
+IRC_CORRELATIONS = [0.0, 0.5, 0.9]
+RESIDUAL_SAMPLES = 24
+INT32_MAX = 2**31 - 1
+
+
+def lower_index(i, j):
+    """Position of entry (i, j), j <= i, in the stored lower triangle."""
+    return i * (i + 1) // 2 + j
+
+
+def cov_lower(r):
+    """Lower triangle of R row by row, as stored in the covariance item."""
+    m = r.shape[0]
+    return np.array([r[i, j] for i in range(m) for j in range(i + 1)])
+
+
+def cov_full(lower, m):
+    """Hermitian R from its stored lower triangle; the imaginary part of the diagonal is dropped."""
+    r = np.zeros((m, m), dtype=complex)
+    for i in range(m):
+        for j in range(i):
+            r[i, j] = lower[lower_index(i, j)]
+            r[j, i] = np.conj(lower[lower_index(i, j)])
+        r[i, i] = np.real(lower[lower_index(i, i)])
+    return r
+
+
+def quantize_cov(r):
+    """Round the lower triangle of R to signed 32-bit parts; returns it and the clipped part count."""
+    lower = cov_lower(r)
+    re = np.rint(lower.real)
+    im = np.rint(lower.imag)
+    clipped = int(np.sum(np.abs(re) > INT32_MAX) + np.sum(np.abs(im) > INT32_MAX))
+    re = np.clip(re, -INT32_MAX - 1, INT32_MAX)
+    im = np.clip(im, -INT32_MAX - 1, INT32_MAX)
+    return re + 1j * im, clipped
+
+
+def irc(h, r):
+    """Unbiased IRC filter, per-layer MSE and SINR in double precision; R is the covariance of n."""
+    n = h.shape[1]
+    hh = h.conj().T
+    r_inv_h = np.linalg.solve(r, h)
+    error = np.linalg.inv(hh @ r_inv_h + np.eye(n))
+    g = error @ r_inv_h.conj().T
+    mse = np.real(np.diag(error))
+    with np.errstate(divide="ignore"):
+        sinr = 1.0 / mse - 1.0
+    return g / (1.0 - mse)[:, None], mse, sinr
+
+
+def sqrt_irc(h, r):
+    """Unbiased IRC filter and MSE by SciPy's Cholesky whitening and the QR of [L^-1 H; I]."""
+    factor = scipy.linalg.cholesky(r, lower=True)
+    whitened = scipy.linalg.solve_triangular(factor, h, lower=True)
+    g, mse = sqrt_mmse(whitened, 1.0)
+    return scipy.linalg.solve_triangular(factor, g.conj().T, lower=True, trans="C").conj().T, mse
+
+
+def effective_covariance(h_list, lower, m):
+    """Covariance that the block's limits turn R into, in float, with the PRB mode and flags.
+
+    The pivot floor adds to a diagonal entry exactly what its pivot lacks, so the
+    floored factor is the Cholesky factor of R plus a diagonal. The noise floor of
+    the whitened MMSE step then scales it per task.
+    """
+    diag = np.array([int(np.real(lower[lower_index(i, i)])) for i in range(m)])
+    d_max = int(diag.max())
+    if d_max <= 0:
+        mode, floored = "ZERO", False
+        base = None
+    else:
+        e = (46 - d_max.bit_length()) // 2
+        floor = (d_max * 4**e // 2**20) / 4**e
+        r = cov_full(lower, m)
+        factor = np.zeros((m, m), dtype=complex)
+        mode, floored = "CHOLESKY", False
+        for i in range(m):
+            for j in range(i):
+                factor[i, j] = (r[i, j] - factor[i, :j] @ factor[j, :j].conj()) / factor[j, j]
+            pivot = np.real(r[i, i]) - np.sum(np.abs(factor[i, :i]) ** 2)
+            if pivot < -floor:
+                mode = "DIAGONAL"
+                break
+            if pivot < floor:
+                pivot, floored = floor, True
+            factor[i, i] = np.sqrt(pivot)
+        if mode == "DIAGONAL":
+            base = np.diag(np.maximum(diag.astype(float), floor)).astype(complex)
+        else:
+            base = factor @ factor.conj().T
+
+    # Noise floor of the whitened task
+    covariances = []
+    for h in h_list:
+        if base is None:
+            power = float(np.max(np.sum(np.abs(h) ** 2, axis=0)))
+            covariances.append(power * 2.0**-20 * np.eye(m))
+            continue
+        factor = np.linalg.cholesky(base)
+        whitened = np.linalg.solve(factor, h)
+        power = float(np.max(np.sum(np.abs(whitened) ** 2, axis=0)))
+        covariances.append(max(1.0, power * 2.0**-20) * base)
+    return covariances, mode, floored
+
+
+def interference_prb(rng, m, n, qm, snr_db, num_re, occasions, streams, inr_db, rho_rx, rho_tx,
+                     rho_interferer, estimated, step_db):
+    """One IRC PRB in the integer scale of the block.
+
+    Each occasion t has y_t = H_t x + H_I x_I + n. The interferers' channel H_I
+    and the noise are shared by the occasions, so the PRB has one covariance R.
+    Occasion 1 is step_db stronger than occasion 0, and the stronger one is at
+    the given SNR.
+    """
+    noise_var = 10 ** (-snr_db / 10)
+    channels = [make_channel(rng, m, n, rho_rx, rho_tx) for _ in range(occasions)]
+    if step_db:
+        weaker = 0 if step_db > 0 else 1
+        channels[weaker] = channels[weaker] * 10 ** (-abs(step_db) / 20)
+    interferer = make_channel(rng, m, streams, rho_interferer, 0.0)
+    interferer = interferer * np.sqrt(noise_var * 10 ** (np.asarray(inr_db) / 10))[None, :]
+
+    def disturbance(count):
+        symbols = (rng.standard_normal((count, streams)) + 1j * rng.standard_normal((count, streams)))
+        noise = rng.standard_normal((count, m)) + 1j * rng.standard_normal((count, m))
+        return (symbols @ interferer.T + noise * np.sqrt(noise_var)) / np.sqrt(2)
+
+    # Exact or estimated covariance
+    if estimated:
+        residual = disturbance(RESIDUAL_SAMPLES)
+        r = residual.T @ residual.conj() / RESIDUAL_SAMPLES
+    else:
+        r = interferer @ interferer.conj().T + noise_var * np.eye(m)
+
+    # Data REs
+    bits, points = constellation(qm)
+    codes = [rng.integers(0, 1 << qm, size=(num_re, n)) for _ in range(occasions)]
+    ys = [points[codes[t]] @ channels[t].T + disturbance(num_re) for t in range(occasions)]
+
+    # Common scale from the stronger occasion
+    rx_power = max(np.mean(np.sum(np.abs(h) ** 2, axis=1)) for h in channels)
+    rx_power += np.mean(np.real(np.diag(interferer @ interferer.conj().T))) + noise_var
+    scale = Y_RMS / np.sqrt(rx_power / 2)
+    clipped = 0
+    h_int = []
+    y_int = []
+    for t in range(occasions):
+        values, count = quantize(channels[t] * scale)
+        h_int.append(values)
+        clipped += count
+        values, count = quantize(ys[t] * scale)
+        y_int.append(values)
+        clipped += count
+    r_lower, count = quantize_cov(r * scale**2)
+    return {
+        "h": h_int,
+        "y": y_int,
+        "r": r_lower,
+        "codes": codes,
+        "bits": [bits[c] for c in codes],
+        "clipped": clipped,
+        "cov_clipped": count,
+        "m": m,
+        "n": n,
+        "qm": qm,
+        "snr_db": snr_db,
+        "occasions": occasions,
+        "streams": streams,
+        "inr_db": list(inr_db),
+        "rho": (rho_rx, rho_tx, rho_interferer),
+        "estimated": estimated,
+        "step_db": step_db,
+    }
+
+
+def interference_set(count, num_re, seed=IRC_SEED):
+    """The interference channel set: yields (index, PRB) on the fixed seed.
+
+    Half the channels with two occasions get a step of 10 to 30 dB, either way,
+    between the norms of their occasions, and both occasions stay within the
+    SNR range of 0 to 30 dB.
+    """
+    for index in range(count):
+        rng = np.random.default_rng([seed, index])
+        m, n = IRC_SHAPES[index % len(IRC_SHAPES)]
+        rho_rx, rho_tx = [(0.0, 0.0), (0.5, 0.5), (0.9, 0.9), (0.9, 0.5)][
+            (index // len(IRC_SHAPES)) % 4]
+        qm = int(rng.choice([2, 4, 6, 8]))
+        snr_db = rng.uniform(0.0, 30.0)
+        occasions = int(rng.integers(1, 3))
+        streams = int(rng.integers(1, 5))
+        inr_db = rng.uniform(-10.0, 30.0, streams)
+        rho_interferer = float(rng.choice(IRC_CORRELATIONS))
+        estimated = bool(rng.integers(2))
+        step_db = 0.0
+        if occasions == 2 and rng.integers(2):
+            step_db = rng.uniform(10.0, 30.0) * rng.choice([-1.0, 1.0])
+            snr_db = rng.uniform(abs(step_db), 30.0)
+        yield index, interference_prb(rng, m, n, qm, snr_db, num_re, occasions, streams, inr_db,
+                                      rho_rx, rho_tx, rho_interferer, estimated, step_db)
