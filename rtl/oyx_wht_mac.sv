@@ -1,0 +1,232 @@
+// Whitening MAC array
+
+`include "oyx_assert.svh"
+
+module oyx_wht_mac
+  import oyx_pkg::*;
+  import oyx_wht_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Issues in priority order: fold, factor, whiten
+    input  logic     [MacClients-1:0] req_valid_i,
+    input  mac_req_t [MacClients-1:0] req_i,
+    output logic     [MacClients-1:0] req_ready_o,
+
+    // W store read port
+    output logic                w_re_o,
+    output logic   [WAddrW-1:0] w_raddr_o,
+    input  wword_t              w_rdata_i,
+
+    // Lane sums after the last issue of an operation
+    output logic     rsp_valid_o,
+    output mac_rsp_t rsp_o
+);
+
+  localparam int unsigned ClientW = $clog2(MacClients);
+  localparam int unsigned SumW = 17;
+  localparam int unsigned CoefSumW = CoefW + 1;
+
+  typedef struct packed {
+    logic valid;
+    logic [ClientW-1:0] client;
+    logic first;
+    logic last;
+    logic hi;
+  } ctl_t;
+
+  // Grant the highest priority issue
+  logic [MacClients-1:0] grant;
+  logic [ClientW-1:0] grant_client;
+
+  always_comb begin
+    grant = '0;
+    grant_client = '0;
+    for (int c = MacClients - 1; c >= 0; c--) begin
+      if (req_valid_i[c]) begin
+        grant = '0;
+        grant[c] = 1'b1;
+        grant_client = ClientW'(c);
+      end
+    end
+    if (clear_i) begin
+      grant = '0;
+    end
+  end
+
+  assign req_ready_o = grant;
+  assign w_re_o = |grant;
+  assign w_raddr_o = req_i[grant_client].waddr;
+
+  // Register the issue while the W store is read
+  ctl_t     ctl_a_q;
+  mac_req_t op_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_a_q <= '0;
+    end else begin
+      ctl_a_q.valid  <= |grant;
+      ctl_a_q.client <= grant_client;
+      ctl_a_q.first  <= req_i[grant_client].first;
+      ctl_a_q.last   <= req_i[grant_client].last;
+      ctl_a_q.hi     <= req_i[grant_client].hi;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (|grant) begin
+      op_q <= req_i[grant_client];
+    end
+  end
+
+  // Resolve coefficients and form the operand sums
+  coef_t [MacLanes-1:0] coef;
+  logic signed [15:0] a_d[MacLanes];
+  logic signed [15:0] b_d[MacLanes];
+  logic signed [SumW-1:0] ab_d[MacLanes];
+  logic signed [CoefW-1:0] c_d[MacLanes];
+  logic signed [CoefSumW-1:0] dmc_d[MacLanes];
+  logic signed [CoefSumW-1:0] cpd_d[MacLanes];
+  logic signed [15:0] a_q[MacLanes];
+  logic signed [15:0] b_q[MacLanes];
+  logic signed [SumW-1:0] ab_q[MacLanes];
+  logic signed [CoefW-1:0] c_q[MacLanes];
+  logic signed [CoefSumW-1:0] dmc_q[MacLanes];
+  logic signed [CoefSumW-1:0] cpd_q[MacLanes];
+  ctl_t ctl_b_q;
+
+  always_comb begin
+    for (int l = 0; l < MacLanes; l++) begin
+      unique case (op_q.coef_src)
+        COEF_LANES: begin
+          coef[l].re = CoefW'(w_rdata_i[l].re);
+          coef[l].im = CoefW'(w_rdata_i[l].im);
+        end
+        COEF_BROADCAST: begin
+          coef[l].re = CoefW'(w_rdata_i[op_q.coef_lane].re);
+          coef[l].im = CoefW'(w_rdata_i[op_q.coef_lane].im);
+        end
+        default: coef[l] = op_q.coef_imm[l];
+      endcase
+      if (!op_q.lanes[l]) begin
+        coef[l] = '0;
+      end
+      a_d[l]   = op_q.sample[l].re;
+      b_d[l]   = op_q.sample[l].im;
+      ab_d[l]  = SumW'(op_q.sample[l].re) + SumW'(op_q.sample[l].im);
+      c_d[l]   = coef[l].re;
+      dmc_d[l] = CoefSumW'(coef[l].im) - CoefSumW'(coef[l].re);
+      cpd_d[l] = CoefSumW'(coef[l].re) + CoefSumW'(coef[l].im);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_b_q <= '0;
+    end else begin
+      ctl_b_q <= clear_i ? '0 : ctl_a_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    a_q   <= a_d;
+    b_q   <= b_d;
+    ab_q  <= ab_d;
+    c_q   <= c_d;
+    dmc_q <= dmc_d;
+    cpd_q <= cpd_d;
+  end
+
+  // Multiply, three real products per lane
+  logic signed [ProdW-2:0] k1_q[MacLanes];
+  logic signed [ProdW-2:0] k2_q[MacLanes];
+  logic signed [ProdW-2:0] k3_q[MacLanes];
+  ctl_t ctl_c_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_c_q <= '0;
+    end else begin
+      ctl_c_q <= clear_i ? '0 : ctl_b_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < MacLanes; l++) begin
+      k1_q[l] <= (ProdW - 1)'(c_q[l] * ab_q[l]);
+      k2_q[l] <= (ProdW - 1)'(a_q[l] * dmc_q[l]);
+      k3_q[l] <= (ProdW - 1)'(b_q[l] * cpd_q[l]);
+    end
+  end
+
+  // Combine into complex products and apply the half shift
+  acc_t [MacLanes-1:0] term_d;
+  acc_t [MacLanes-1:0] term_q;
+  ctl_t ctl_d_q;
+
+  always_comb begin
+    for (int l = 0; l < MacLanes; l++) begin
+      logic signed [ProdW-1:0] re;
+      logic signed [ProdW-1:0] im;
+      re = ProdW'(k1_q[l]) - ProdW'(k3_q[l]);
+      im = ProdW'(k1_q[l]) + ProdW'(k2_q[l]);
+      term_d[l].re = AccW'(re) <<< (ctl_c_q.hi ? HalfShift : 0);
+      term_d[l].im = AccW'(im) <<< (ctl_c_q.hi ? HalfShift : 0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctl_d_q <= '0;
+    end else begin
+      ctl_d_q <= clear_i ? '0 : ctl_c_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    term_q <= term_d;
+  end
+
+  // Accumulate per client and lane
+  acc_t [MacClients-1:0][MacLanes-1:0] acc_q;
+  logic rsp_valid_q;
+  logic [ClientW-1:0] rsp_client_q;
+
+  always_ff @(posedge clk_i) begin
+    if (ctl_d_q.valid) begin
+      for (int l = 0; l < MacLanes; l++) begin
+        if (ctl_d_q.first) begin
+          acc_q[ctl_d_q.client][l] <= term_q[l];
+        end else begin
+          acc_q[ctl_d_q.client][l].re <= acc_q[ctl_d_q.client][l].re + term_q[l].re;
+          acc_q[ctl_d_q.client][l].im <= acc_q[ctl_d_q.client][l].im + term_q[l].im;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_valid_q  <= 1'b0;
+      rsp_client_q <= '0;
+    end else begin
+      rsp_valid_q  <= ctl_d_q.valid && ctl_d_q.last && !clear_i;
+      rsp_client_q <= ctl_d_q.client;
+    end
+  end
+
+  assign rsp_valid_o = rsp_valid_q;
+  assign rsp_o.client = rsp_client_q;
+  assign rsp_o.lane_sums = acc_q[rsp_client_q];
+
+  logic unused;
+  assign unused = ^{op_q, ctl_d_q};
+
+  `OYX_ASSERT_ONEHOT0(OneGrant, grant)
+  `OYX_ASSERT(GrantOnRequest, (grant & ~req_valid_i) == '0)
+  `OYX_ASSERT(FoldNeverWaits, req_valid_i[ClientFold] |-> grant[ClientFold] || clear_i)
+
+endmodule
