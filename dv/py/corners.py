@@ -7,6 +7,7 @@ import sys
 import numpy as np
 
 import oyx_model
+import reference
 
 CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases" / "corner_tasks.txt"
 MSE_BOUND = 1e-3
@@ -86,6 +87,236 @@ def compare_layers(task, out):
     return ok, loose, worst
 
 
+IRC_CORNER_SEED = 4051
+IRC_RE = 48
+
+# Known IRC corner figures: worst layer x error of a PRB in dB of Es, checked
+# like the MMSE ones instead of the MSE bound. The floored diagonal entry
+# whitens its antenna about 30 dB above the others, so their rows of H~ keep
+# only a few bits after the task shift.
+IRC_KNOWN_FIGURES = [
+    ("negative diagonal entry whitened by the floored diagonal", "negative_diagonal_4x2", -32.6),
+]
+
+# Words of the factor may saturate for a nearly singular R, and for an
+# indefinite R in the Cholesky pass that the diagonal rule then replaces.
+# H~ and the folded row exponent must stay inside their format in every mode.
+IRC_FACTOR_WORDS = [("irc_P", 24), ("irc_L", 24), ("irc_S", 24), ("irc_Wx", 24)]
+IRC_OUTPUT_WORDS = [("irc_Ht", 16), ("irc_Xf_raw", 8)]
+
+
+def _irc_prb(name, rng, m, n, qm, r, h_list, noise_cov, interferer=None, mode=None, floored=False,
+             mmse_s2=None):
+    """One corner PRB with 16-bit H and y; y gets noise of covariance noise_cov and the interferer."""
+    bits, points = reference.constellation(qm)
+    y_list = []
+    for h in h_list:
+        codes = rng.integers(0, 1 << qm, size=(IRC_RE, n))
+        white = (rng.standard_normal((IRC_RE, m)) + 1j * rng.standard_normal((IRC_RE, m))) / np.sqrt(2)
+        y = points[codes] @ h.T + white @ reference.sqrtm_psd(noise_cov).T
+        if interferer is not None:
+            symbols = (rng.standard_normal(IRC_RE) + 1j * rng.standard_normal(IRC_RE)) / np.sqrt(2)
+            y = y + symbols[:, None] * interferer[None, :]
+        y_list.append(reference.quantize(y)[0])
+    lower, _ = reference.quantize_cov(r)
+    return {
+        "name": name,
+        "m": m,
+        "n": n,
+        "qm": qm,
+        "r": lower,
+        "h": [reference.quantize(h)[0] for h in h_list],
+        "y": y_list,
+        "mode": mode,
+        "irc_floored": floored,
+        "mmse_s2": mmse_s2,
+    }
+
+
+def irc_corner_prbs():
+    """IRC corner PRBs on fixed seeds."""
+    cases = []
+
+    def rng_of(index):
+        return np.random.default_rng([IRC_CORNER_SEED, index])
+
+    def channel(rng, m, n, amplitude, occasions=1):
+        return [reference.make_channel(rng, m, n) * amplitude for _ in range(occasions)]
+
+    # Zero covariance
+    rng = rng_of(0)
+    h = channel(rng, 4, 2, 2048.0, 2)
+    cases.append(_irc_prb("zero_r_4x2", rng, 4, 2, 4, np.zeros((4, 4)), h, 4.0 * np.eye(4),
+                          mode="ZERO", mmse_s2=0))
+
+    # Rank-one covariance: one interferer, no noise
+    rng = rng_of(1)
+    h = channel(rng, 4, 2, 2048.0, 2)
+    a = reference.make_channel(rng, 4, 1)[:, 0] * 4096.0
+    cases.append(_irc_prb("rank_one_r_4x2", rng, 4, 2, 6, np.outer(a, a.conj()), h,
+                          np.zeros((4, 4)), interferer=a, mode="CHOLESKY", floored=True))
+    rng = rng_of(2)
+    h = channel(rng, 8, 4, 1024.0)
+    a = reference.make_channel(rng, 8, 1)[:, 0] * 8192.0
+    cases.append(_irc_prb("rank_one_r_8x4", rng, 8, 4, 4, np.outer(a, a.conj()), h,
+                          np.zeros((8, 8)), interferer=a, mode="CHOLESKY", floored=True))
+
+    # Indefinite covariance of the review
+    rng = rng_of(3)
+    h = channel(rng, 3, 3, 4096.0, 2)
+    r = 2.0**20 * np.array([[1, 2, 0], [2, 1, 2], [0, 2, 1]])
+    cases.append(_irc_prb("indefinite_r_3x3", rng, 3, 3, 4, r, h, 2.0**20 * np.eye(3),
+                          mode="DIAGONAL"))
+
+    # Negative diagonal entries
+    rng = rng_of(4)
+    h = channel(rng, 4, 2, 2048.0)
+    b = reference.make_channel(rng, 4, 2) * 1024.0
+    r = b @ b.conj().T + 2.0**16 * np.eye(4)
+    r[2, 2] = -r[2, 2]
+    cases.append(_irc_prb("negative_diagonal_4x2", rng, 4, 2, 4, r, h, 2.0**16 * np.eye(4),
+                          mode="DIAGONAL"))
+    rng = rng_of(5)
+    h = channel(rng, 4, 2, 2048.0)
+    r = -(2.0**16) * np.eye(4)
+    r[1, 0] = r[0, 1] = 2.0**15
+    cases.append(_irc_prb("negative_diagonal_all_4x2", rng, 4, 2, 4, r, h, 2.0**16 * np.eye(4),
+                          mode="ZERO", mmse_s2=0))
+
+    # Scaled identity against the MMSE task with the same noise
+    for index, (m, n, s2) in enumerate([(4, 4, 300000), (8, 8, 65536), (2, 1, 5000000)]):
+        rng = rng_of(6 + index)
+        h = channel(rng, m, n, 2048.0, 2)
+        cases.append(_irc_prb(f"scaled_identity_r_{m}x{n}_s2_{s2}", rng, m, n, 8, s2 * np.eye(m), h,
+                              s2 * np.eye(m), mode="CHOLESKY", mmse_s2=s2))
+
+    # One antenna
+    rng = rng_of(9)
+    h = channel(rng, 1, 1, 4096.0, 2)
+    cases.append(_irc_prb("one_antenna_1x1", rng, 1, 1, 2, np.array([[2.5e6]]), h, 2.5e6 * np.eye(1),
+                          mode="CHOLESKY", mmse_s2=2500000))
+
+    # Square shapes with interference
+    for index, (m, streams) in enumerate([(2, 1), (8, 4)]):
+        rng = rng_of(10 + index)
+        h = channel(rng, m, m, 2048.0, 2)
+        b = reference.make_channel(rng, m, streams, 0.5) * 8192.0
+        noise = 2.0**14 * np.eye(m)
+        cases.append(_irc_prb(f"square_{m}x{m}_{streams}_streams", rng, m, m, 4,
+                              b @ b.conj().T + noise, h, b @ b.conj().T + noise, mode="CHOLESKY"))
+    return cases
+
+
+def irc_corners():
+    """Run the IRC corners; returns the failure count."""
+    print(f"\ncorners IRC: model against float IRC at the covariance and noise floors, seed "
+          f"{IRC_CORNER_SEED}, {IRC_RE} REs per task")
+    failures = 0
+    for prb in irc_corner_prbs():
+        m, n, qm = prb["m"], prb["n"], prb["qm"]
+        oyx_model.ranges_start()
+        out = oyx_model.run_irc_prb(prb["r"], prb["h"], qm, prb["y"])
+        table = oyx_model.ranges_stop()
+        covariances, mode, floored = reference.effective_covariance(prb["h"], prb["r"], m)
+        known = {name: figure for _, name, figure in IRC_KNOWN_FIGURES}.get(prb["name"])
+        worst = -np.inf
+        checks = []
+        checks.append(("mode", out["mode"] == mode == prb["mode"]))
+        checks.append(("IRC floored", out["irc_floored"] == floored == prb["irc_floored"]))
+        print(f"{prb['name']}: {m}x{n}, {len(prb['h'])} tasks, mode {out['mode']} (float {mode}, "
+              f"case {prb['mode']}), IRC_FLOORED {int(out['irc_floored'])}, IRC_DIAG "
+              f"{int(out['mode'] == 'DIAGONAL')}, e {out['e']}, wa {out['wa']}, k_t {out['k']}, "
+              f"noise words {out['noise']}")
+
+        # Diagonal and zero modes leave W diagonal
+        if out["mode"] != "CHOLESKY":
+            off = out["wx"][np.tril_indices(m, -1)]
+            checks.append(("W diagonal", not np.any(off)))
+
+        # Word formats
+        def outside(words):
+            found = []
+            for name, width in words:
+                if name in table:
+                    low, high = table[name][:2]
+                    if low < -(1 << (width - 1)) or high >= 1 << (width - 1):
+                        found.append(f"{name} {low} to {high}")
+            return found
+
+        factor_out = outside(IRC_FACTOR_WORDS)
+        output_out = outside(IRC_OUTPUT_WORDS)
+        limit = (1 << 23) - 1
+        w_at_limit = int(np.sum(np.abs(out["wx"].real) >= limit) + np.sum(np.abs(out["wx"].imag) >= limit))
+        may_saturate = out["irc_floored"] or out["mode"] == "DIAGONAL"
+        print(f"  factor words outside 24 bits: {', '.join(factor_out) if factor_out else 'none'}"
+              f"{' (allowed for this R)' if may_saturate else ''}; W parts at the limit: {w_at_limit}"
+              f"; H~ and X' outside their format: {', '.join(output_out) if output_out else 'none'}")
+        checks.append(("H~ and X' formats", not output_out))
+        if not may_saturate:
+            checks.append(("factor word formats", not factor_out))
+        if not out["irc_floored"]:
+            checks.append(("W parts at the limit", w_at_limit == 0))
+        for t in range(len(prb["h"])):
+            h, y = prb["h"][t], prb["y"][t]
+            g, mse_ref, sinr_ref = reference.irc(h, covariances[t])
+            x_ref = y @ g.T
+            x_model = out["x"][t] / 256.0
+            mse_model = out["mse"][t] / 2.0**24
+            print(f"  task {t}: floored {out['floored'][t]}, singular {out['singular'][t]}, "
+                  f"saturated LLRs {out['sat_count'][t]}")
+            for k in range(n):
+                err = np.mean(np.abs(x_model[:, k] - x_ref[:, k]) ** 2)
+                err_db = 10 * np.log10(err) if err > 0 else -np.inf
+                inside = np.all(np.abs(x_ref[:, k].real) < X_LIMIT) and np.all(
+                    np.abs(x_ref[:, k].imag) < X_LIMIT)
+                layer_ok = abs(mse_model[k] - mse_ref[k]) <= MSE_BOUND
+                note = "" if inside else " (float x beyond the range of x)"
+                if inside:
+                    worst = max(worst, err_db)
+                if inside and err_db > ERROR_BOUND_DB:
+                    note = f" (x error above {ERROR_BOUND_DB:.0f} dB, not counted)"
+                with np.errstate(divide="ignore"):
+                    sinr_db = 10 * np.log10(sinr_ref[k])
+                print(f"    layer {k}: mse {mse_model[k]:.6f} float {mse_ref[k]:.6f}, report "
+                      f"{out['report'][t][k] / 16:.2f} float SINR {sinr_db:.2f} dB, exponent "
+                      f"{out['exponent'][t][k]}, x error {err_db:.1f} dB{note}  "
+                      f"{'pass' if layer_ok else ('known figure' if known is not None else 'FAIL')}")
+                if known is None:
+                    checks.append((f"task {t} layer {k} MSE", layer_ok))
+
+            # Same result as the MMSE task with the same noise
+            if prb["mmse_s2"] is not None:
+                mmse = oyx_model.run_task(h, prb["mmse_s2"], qm, y)
+                err = np.mean(np.abs(x_model - mmse["x"] / 256.0) ** 2)
+                err_db = 10 * np.log10(err) if err > 0 else -np.inf
+                exact = (np.array_equal(out["x"][t], mmse["x"]) and np.array_equal(out["llr"][t], mmse["llr"])
+                         and np.array_equal(out["report"][t], mmse["report"]))
+                with np.errstate(divide="ignore"):
+                    report_db = np.abs(10 * np.log10(out["report"][t] / mmse["report"]))
+                worst_db = float(np.max(report_db)) if np.all(mmse["report"] > 0) else np.inf
+                if out["mode"] == "ZERO":
+                    ok = exact
+                    bound = "bit-exact"
+                else:
+                    ok = err_db <= ERROR_BOUND_DB and worst_db <= 0.5
+                    bound = f"x at most {ERROR_BOUND_DB:.0f} dB, reports within 0.5 dB"
+                print(f"    against the MMSE task at noise {prb['mmse_s2']}: x difference {err_db:.1f} dB, "
+                      f"reports within {worst_db:.3f} dB, bit-exact {exact} ({bound}): "
+                      f"{'pass' if ok else 'FAIL'}")
+                checks.append((f"task {t} against MMSE", ok))
+        if known is not None:
+            bound = known + FIGURE_TOLERANCE_DB
+            print(f"  worst x error {worst:.1f} dB, known {known:.1f} dB, bound {bound:.1f} dB: "
+                  f"{'pass' if worst <= bound else 'FAIL, worse than known'}")
+            checks.append(("known figure", worst <= bound))
+        failed = [name for name, ok in checks if not ok]
+        print(f"  {'pass' if not failed else 'FAIL on ' + ', '.join(failed)}")
+        failures += 1 if failed else 0
+    print(f"corners IRC: {failures} PRBs failed on mode, counters, W, word formats, MSE (bound "
+          f"{MSE_BOUND}), a known figure or the MMSE comparison")
+    return failures
+
+
 def main():
     print(f"corners: model against float MMSE at the floored noise, cases from {CASES.name}")
     failures = 0
@@ -128,6 +359,7 @@ def main():
         print(f"corners: {label} ({name}), worst x error {got:.1f} dB, known {figure:.1f} dB, "
               f"bound {bound:.1f} dB: {'pass' if ok else 'FAIL, worse than known'}")
         worse += 0 if ok else 1
+    failures += irc_corners()
     return 1 if failures or worse else 0
 
 
