@@ -56,7 +56,14 @@ module oyx_job
     input addr_t                rd_err_addr_i,
     input logic                 wr_err_valid_i,
     input slot_t                wr_err_slot_i,
-    input addr_t                wr_err_addr_i
+    input addr_t                wr_err_addr_i,
+
+    // Whitening unit
+    input logic      wslot_free_valid_i,
+    input wslot_t    wslot_free_i,
+    input logic      stat_valid_i,
+    input wht_stat_t stat_i,
+    input logic      wht_idle_i
 );
 
   localparam int unsigned SlotLevelW = $clog2(NumSlots + 1);
@@ -79,6 +86,8 @@ module oyx_job
   addr_t [NumSlots-1:0] fail_addr_q, fail_addr_d;
   eoj_t [NumSlots-1:0] stats_q;
   logic [NumSlots-1:0][31:0] start_time_q;
+  logic [NumSlots-1:0][15:0] irc_floored_q;
+  logic [NumSlots-1:0][15:0] irc_diag_q;
   job_ctx_t [NumSlots-1:0] ctx_q;
   logic [31:0] now_q;
 
@@ -121,6 +130,7 @@ module oyx_job
   logic iq_prb_start;
   logic [PrbW-1:0] iq_prb;
   logic hn_idle;
+  logic wslot_idle;
   logic iq_done;
   slot_t iq_done_slot;
   logic iq_idle;
@@ -340,6 +350,19 @@ module oyx_job
     end
   end
 
+  // Count the factor outcomes of IRC PRBs
+  always_ff @(posedge clk_i) begin
+    for (int s = 0; s < NumSlots; s++) begin
+      if (start_job && (free_slot == slot_t'(s))) begin
+        irc_floored_q[s] <= '0;
+        irc_diag_q[s] <= '0;
+      end else if (stat_valid_i && (stat_i.slot == slot_t'(s))) begin
+        irc_floored_q[s] <= irc_floored_q[s] + 16'(stat_i.floored);
+        irc_diag_q[s] <= irc_diag_q[s] + 16'(stat_i.diag);
+      end
+    end
+  end
+
   // Form the record
   always_ff @(posedge clk_i) begin
     if (post) begin
@@ -351,6 +374,8 @@ module oyx_job
       cmpl_q.singular_count <= stats_q[order_head.slot].singular_count;
       cmpl_q.floored_count <= stats_q[order_head.slot].floored_count;
       cmpl_q.cycles <= now_q - start_time_q[order_head.slot];
+      cmpl_q.irc_floored_count <= ctx_q[order_head.slot].irc ? irc_floored_q[order_head.slot] : '0;
+      cmpl_q.irc_diag_count <= ctx_q[order_head.slot].irc ? irc_diag_q[order_head.slot] : '0;
     end else if (accept_immediate) begin
       cmpl_q <= '0;
       cmpl_q.tag <= new_ctx.tag;
@@ -371,31 +396,34 @@ module oyx_job
   end
 
   assign idle_o = (busy_q == '0) && !order_valid && !cmpl_valid_q && dma_idle_i && hn_idle
-      && iq_idle && banks_idle && !hn_jobs_valid && !iq_jobs_valid;
+      && iq_idle && banks_idle && !hn_jobs_valid && !iq_jobs_valid && wht_idle_i;
 
   // Command generators
   oyx_job_hn u_hn (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .job_valid_i   (hn_jobs_valid),
-      .job_slot_i    (hn_jobs_slot),
-      .job_ready_o   (hn_jobs_pop),
-      .ctx_i         (ctx_q),
-      .kill_i        (kill_o),
-      .iq_pos_i      (iq_pos_q),
-      .hn_cmd_valid_o(hn_cmd_valid_o),
-      .hn_cmd_o      (hn_cmd_o),
-      .hn_cmd_ready_i(hn_cmd_ready_i),
-      .pair_valid_o  (pair_valid_o),
-      .pair_o        (pair_o),
-      .pair_ready_i  (pair_ready_i),
-      .pair_space_i  (pair_space),
-      .qr_grant_i    (qr_grant),
-      .next_prb_o    (hn_next_prb),
-      .done_o        (hn_done),
-      .done_slot_o   (hn_done_slot),
-      .idle_o        (hn_idle)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .job_valid_i       (hn_jobs_valid),
+      .job_slot_i        (hn_jobs_slot),
+      .job_ready_o       (hn_jobs_pop),
+      .ctx_i             (ctx_q),
+      .kill_i            (kill_o),
+      .iq_pos_i          (iq_pos_q),
+      .wslot_free_valid_i(wslot_free_valid_i),
+      .wslot_free_i      (wslot_free_i),
+      .hn_cmd_valid_o    (hn_cmd_valid_o),
+      .hn_cmd_o          (hn_cmd_o),
+      .hn_cmd_ready_i    (hn_cmd_ready_i),
+      .pair_valid_o      (pair_valid_o),
+      .pair_o            (pair_o),
+      .pair_ready_i      (pair_ready_i),
+      .pair_space_i      (pair_space),
+      .qr_grant_i        (qr_grant),
+      .next_prb_o        (hn_next_prb),
+      .done_o            (hn_done),
+      .done_slot_o       (hn_done_slot),
+      .idle_o            (hn_idle),
+      .wslot_idle_o      (wslot_idle)
   );
 
   oyx_job_iq u_iq (
@@ -442,7 +470,7 @@ module oyx_job
   // Unused fields
   logic unused;
   assign unused = ^{order_level, hn_jobs_level, iq_jobs_level, stats_q[0].slot, stats_q[1].slot,
-                    stats_q[2].slot, stats_q[3].slot};
+                    stats_q[2].slot, stats_q[3].slot, wslot_idle};
 
   // Slot and record invariants
   `OYX_ASSERT(jobs_active_in_range_a, jobs_active_o <= JobsW'(NumSlots))
@@ -453,6 +481,10 @@ module oyx_job
   `OYX_ASSERT_NEVER(post_with_traffic_a, post && !dma_slot_idle_i[order_head.slot])
   `OYX_ASSERT_NEVER(start_busy_slot_a, start_job && busy_q[free_slot])
   `OYX_ASSERT_NEVER(kill_idle_slot_a, |(killed_q & ~busy_q))
+  `OYX_ASSERT_NEVER(stat_idle_slot_a, stat_valid_i && !busy_q[stat_i.slot])
+  `OYX_ASSERT_NEVER(stat_mmse_slot_a, stat_valid_i && !ctx_q[stat_i.slot].irc)
+  `OYX_ASSERT_NEVER(stat_after_eoj_a, stat_valid_i && eoj_seen_q[stat_i.slot])
+  `OYX_ASSERT(wslots_free_when_idle_a, !idle_o || wslot_idle)
 
   for (genvar s = 0; s < NumSlots; s++) begin : g_slot_assert
     `OYX_ASSERT(iq_within_pairs_a,

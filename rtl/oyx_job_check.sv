@@ -19,6 +19,7 @@ module oyx_job_check
   logic split_ok;
   logic prb_ok;
   logic align_ok;
+  logic cov_align_ok;
 
   // Decode the fields
   always_comb begin
@@ -30,6 +31,7 @@ module oyx_job_check
     ctx_o.qm = words_i[1][11:8];
     ctx_o.s = words_i[1][15:12];
     ctx_o.two_occ = words_i[1][16];
+    ctx_o.irc = words_i[1][17];
     ctx_o.split = words_i[1][23:20];
     ctx_o.prb_start = words_i[2][8:0];
     ctx_o.prb_count = words_i[2][24:16];
@@ -74,6 +76,11 @@ module oyx_job_check
       && (ctx_o.sinr_base[BeatAlignW-1:0] == '0)
       && (ctx_o.sinr_prb_stride[BeatAlignW-1:0] == '0);
 
-  assign valid_o = shape_ok && qm_ok && symbols_ok && split_ok && prb_ok && align_ok;
+  // Read the covariance item in whole beats
+  assign cov_align_ok = !ctx_o.irc || ((ctx_o.noise_base[BeatAlignW-1:0] == '0)
+      && (ctx_o.noise_prb_stride[BeatAlignW-1:0] == '0));
+
+  assign valid_o = shape_ok && qm_ok && symbols_ok && split_ok && prb_ok && align_ok
+      && cov_align_ok;
 
 endmodule

@@ -19,7 +19,11 @@ module oyx_job_hn
     // Progress of the IQ side
     input logic [NumSlots-1:0][PrbW-1:0] iq_pos_i,
 
-    // H and noise read commands
+    // W slots of IRC PRBs
+    input logic   wslot_free_valid_i,
+    input wslot_t wslot_free_i,
+
+    // H, noise and covariance read commands
     output logic    hn_cmd_valid_o,
     output rd_cmd_t hn_cmd_o,
     input  logic    hn_cmd_ready_i,
@@ -35,7 +39,8 @@ module oyx_job_hn
     output logic  [PrbW-1:0] next_prb_o,
     output logic             done_o,
     output slot_t            done_slot_o,
-    output logic             idle_o
+    output logic             idle_o,
+    output logic             wslot_idle_o
 );
 
   localparam int unsigned MaxAhead = 2;
@@ -53,9 +58,12 @@ module oyx_job_hn
   hn_state_e state_q, state_d;
   slot_t slot_q;
   logic two_occ_q;
+  logic irc_q;
   logic [PrbW-1:0] prb_q;
   logic [PrbW-1:0] remaining_q;
   logic [CmdBeatsW-1:0] h_beats_q;
+  logic [CmdBeatsW-1:0] cov_beats_q;
+  wref_t [1:0] w_q;
   logic [1:0] cmd_index_q;
   logic two_tasks_q;
   logic last_pair_q;
@@ -80,6 +88,17 @@ module oyx_job_hn
   logic cmd_fire;
   logic pair_fire;
   logic [ProductW-1:0] h_words;
+  logic [ProductW-1:0] cov_words;
+  logic h_cmd;
+  logic second_prb;
+  logic [1:0] next_index;
+  logic w_need;
+  logic w_need_two;
+  logic w_enough;
+  logic w_one_free;
+  logic w_two_free;
+  wslot_t w_first;
+  wslot_t w_second;
   logic two_tasks;
   logic [1:0] pair_span;
 
@@ -115,15 +134,24 @@ module oyx_job_hn
 
   assign offset_busy = h_offset_busy || n_offset_busy;
 
-  // Size an H read in beats of eight samples
+  // Size an H read in beats of eight samples, a covariance read in beats of four entries
   assign h_words = load_ctx.m * load_ctx.n + ProductW'(7);
+  assign cov_words = ProductW'(load_ctx.m) * (ProductW'(load_ctx.m) + ProductW'(1)) + ProductW'(7);
+
+  // Steps of a pair: H, noise, H, noise for MMSE; covariance, H, covariance, H for IRC with one
+  // occasion; covariance, H, H for IRC with two occasions, which skips step 2
+  assign h_cmd = cmd_index_q[0] ^ !irc_q;
+  assign second_prb = cmd_index_q[1] && !two_occ_q;
+  assign next_index = (irc_q && two_occ_q && (cmd_index_q == 2'd1)) ? 2'd3 : cmd_index_q + 1'b1;
 
   // Form the command of the current step
   assign hn_cmd_valid_o = state_q == HN_CMD;
   assign hn_cmd_o.slot = slot_q;
-  assign hn_cmd_o.addr = cmd_index_q[0] ? n_cur_q : h_cur_q;
-  assign hn_cmd_o.beats = cmd_index_q[0] ? CmdBeatsW'(1) : h_beats_q;
-  assign hn_cmd_o.is_noise = cmd_index_q[0];
+  assign hn_cmd_o.addr = h_cmd ? h_cur_q : n_cur_q;
+  assign hn_cmd_o.beats = h_cmd ? h_beats_q : (irc_q ? cov_beats_q : CmdBeatsW'(1));
+  assign hn_cmd_o.is_noise = !h_cmd && !irc_q;
+  assign hn_cmd_o.is_cov = !h_cmd && irc_q;
+  assign hn_cmd_o.w = second_prb ? w_q[1] : w_q[0];
   assign hn_cmd_o.killed = cmd_killed_q;
 
   // Form the pair
@@ -133,17 +161,39 @@ module oyx_job_hn
   assign pair_o.two_tasks = two_tasks_q;
   assign pair_o.eoj = last_pair_q;
   assign pair_o.killed = pair_killed_q;
+  assign pair_o.w = w_q;
 
   // Size the next pair
   assign two_tasks = two_occ_q || (remaining_q > PrbW'(1));
   assign pair_span = (!two_occ_q && two_tasks) ? 2'd2 : 2'd1;
 
-  assign start_pair = (state_q == HN_START) && (ahead_q < AheadW'(MaxAhead));
-
   // A killed job keeps sending pairs with data while the IQ side has reads committed beyond them,
   // so that the equalizer consumes every IQ block, then ends on one pair without data
   assign end_killed = kill_i[slot_q] && (prb_q >= iq_pos_i[slot_q]);
-  assign cmd_fire = hn_cmd_valid_o && hn_cmd_ready_i;
+
+  // Take a W slot for each PRB of an IRC pair that starts alive, waiting while too few are free
+  assign w_need = irc_q && !kill_i[slot_q];
+  assign w_need_two = !two_occ_q && two_tasks;
+  assign w_enough = w_need_two ? w_two_free : w_one_free;
+
+  assign start_pair = (state_q == HN_START) && (ahead_q < AheadW'(MaxAhead))
+      && (!w_need || w_enough);
+
+  oyx_job_wslot u_wslot (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .take_i      (start_pair && w_need),
+      .take_two_i  (w_need_two),
+      .one_free_o  (w_one_free),
+      .two_free_o  (w_two_free),
+      .first_o     (w_first),
+      .second_o    (w_second),
+      .free_valid_i(wslot_free_valid_i),
+      .free_i      (wslot_free_i),
+      .idle_o      (wslot_idle_o)
+  );
+  assign cmd_fire  = hn_cmd_valid_o && hn_cmd_ready_i;
   assign pair_fire = pair_valid_o && pair_ready_i;
 
   // Step through the pair
@@ -208,7 +258,7 @@ module oyx_job_hn
         last_pair_q <= end_killed || (remaining_q <= PrbW'(pair_span));
       end
       if (cmd_fire) begin
-        cmd_index_q <= cmd_index_q + 1'b1;
+        cmd_index_q <= next_index;
       end
       if (pair_fire) begin
         remaining_q <= remaining_q - PrbW'(pair_span_q);
@@ -219,8 +269,10 @@ module oyx_job_hn
   always_ff @(posedge clk_i) begin
     if (load) begin
       two_occ_q <= load_ctx.two_occ;
+      irc_q <= load_ctx.irc;
       prb_q <= load_ctx.prb_start;
       h_beats_q <= CmdBeatsW'(h_words[ProductW-1:3]);
+      cov_beats_q <= CmdBeatsW'(cov_words[ProductW-1:3]);
     end
 
     if ((state_q == HN_PREROLL) && !offset_busy) begin
@@ -234,27 +286,25 @@ module oyx_job_hn
       pair_span_q   <= end_killed ? 2'd0 : pair_span;
       pair_killed_q <= end_killed;
       cmd_killed_q  <= kill_i[slot_q];
+      w_q[0].valid  <= w_need;
+      w_q[0].idx    <= w_first;
+      w_q[1].valid  <= w_need && (two_occ_q || two_tasks);
+      w_q[1].idx    <= two_occ_q ? w_first : w_second;
     end
 
-    // Step addresses by strides
+    // Step addresses by strides. Both occasions of an MMSE PRB read the same noise word, and a
+    // covariance is read once per PRB.
     if (cmd_fire) begin
-      unique case (cmd_index_q)
-        2'd0: h_cur_q <= h_cur_q + (two_occ_q ? ctx.h_occ_stride : ctx.h_prb_stride);
-        2'd1: begin
-          if (!two_occ_q) begin
-            n_cur_q <= n_cur_q + ctx.noise_prb_stride;
-          end
-        end
-        2'd2: begin
-          if (two_occ_q) begin
-            h_prb_q <= h_prb_q + ctx.h_prb_stride;
-            h_cur_q <= h_prb_q + ctx.h_prb_stride;
-          end else begin
-            h_cur_q <= h_cur_q + ctx.h_prb_stride;
-          end
-        end
-        default: n_cur_q <= n_cur_q + ctx.noise_prb_stride;
-      endcase
+      if (h_cmd && !cmd_index_q[1]) begin
+        h_cur_q <= h_cur_q + (two_occ_q ? ctx.h_occ_stride : ctx.h_prb_stride);
+      end else if (h_cmd && two_occ_q) begin
+        h_prb_q <= h_prb_q + ctx.h_prb_stride;
+        h_cur_q <= h_prb_q + ctx.h_prb_stride;
+      end else if (h_cmd) begin
+        h_cur_q <= h_cur_q + ctx.h_prb_stride;
+      end else if (irc_q || !two_occ_q || cmd_index_q[1]) begin
+        n_cur_q <= n_cur_q + ctx.noise_prb_stride;
+      end
     end
 
     if (pair_fire) begin
@@ -264,7 +314,7 @@ module oyx_job_hn
 
   // Fields used elsewhere
   logic unused;
-  assign unused = ^{ctx, load_ctx, h_words[2:0]};
+  assign unused = ^{ctx, load_ctx, h_words[2:0], cov_words[2:0]};
 
   assign next_prb_o = prb_q + PrbW'(pair_span_q);
   assign done_o = pair_fire && last_pair_q;
@@ -276,5 +326,10 @@ module oyx_job_hn
   `OYX_ASSERT_NEVER(grant_without_pair_a, qr_grant_i && (ahead_q == '0))
   `OYX_ASSERT_STABLE(hn_cmd_stable_a, hn_cmd_valid_o, hn_cmd_ready_i, hn_cmd_o)
   `OYX_ASSERT_STABLE(pair_stable_a, pair_valid_o, pair_ready_i, pair_o)
+  `OYX_ASSERT_NEVER(
+      mmse_w_slot_a,
+      (hn_cmd_valid_o && hn_cmd_o.w.valid && !irc_q) || (pair_valid_o && (pair_o.w[0].valid || pair_o.w[1].valid) && !irc_q))
+  `OYX_ASSERT_NEVER(irc_noise_cmd_a, hn_cmd_valid_o && irc_q && hn_cmd_o.is_noise)
+  `OYX_ASSERT_NEVER(killed_pair_w_slot_a, pair_valid_o && pair_o.killed && pair_o.w[0].valid)
 
 endmodule

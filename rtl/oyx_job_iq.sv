@@ -107,6 +107,8 @@ module oyx_job_iq
   assign iq_cmd_o.addr = cur_q;
   assign iq_cmd_o.beats = beats_q;
   assign iq_cmd_o.is_noise = 1'b0;
+  assign iq_cmd_o.is_cov = 1'b0;
+  assign iq_cmd_o.w = '0;
   assign iq_cmd_o.killed = killed;
 
   assign cmd_fire = iq_cmd_valid_o && iq_cmd_ready_i;
