@@ -33,6 +33,8 @@ package oyx_dma_pkg;
   typedef struct packed {
     slot_t                slot;
     logic                 is_noise;
+    logic                 is_cov;
+    wref_t                w;
     logic                 killed;
     logic                 cmd_last;
     logic [WordSelW-1:0]  word;

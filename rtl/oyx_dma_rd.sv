@@ -6,7 +6,7 @@ module oyx_dma_rd
   import oyx_pkg::*;
   import oyx_dma_pkg::*;
 #(
-    parameter int unsigned HnCredits = HnStageBeats,
+    parameter int unsigned HnCredits = WhtStageBeats,
     parameter int unsigned IqCredits = IqBufBeats
 ) (
     input logic clk_i,
@@ -220,6 +220,8 @@ module oyx_dma_rd
     assign issued[s] = '{
             slot: head[s].slot,
             is_noise: head[s].is_noise,
+            is_cov: head[s].is_cov,
+            w: head[s].w,
             killed: head[s].killed,
             cmd_last: burst_final[s],
             word: head[s].addr[BeatBytesW-1:2],
@@ -358,6 +360,8 @@ module oyx_dma_rd
   always_comb begin
     beat_d.slot     = r_burst.slot;
     beat_d.is_noise = r_burst.is_noise;
+    beat_d.is_cov   = r_burst.is_cov;
+    beat_d.w        = r_burst.w;
     beat_d.last     = r_cmd_end;
     beat_d.killed   = r_burst.killed;
     beat_d.data     = m_axi_rdata_i;
@@ -449,6 +453,7 @@ module oyx_dma_rd
     `OYX_ASSERT_NEVER(CreditOverflow,
                       !clear_i && (32'(credit_q[s]) + 32'(credit_ret[s]) > 32'(CreditCap[s])))
     `OYX_ASSERT(CommandHasBeats, (cmd_valid[s] && !cmd[s].is_noise) |-> (cmd[s].beats != '0))
+    `OYX_ASSERT_NEVER(NoiseAndCovariance, cmd_valid[s] && cmd[s].is_noise && cmd[s].is_cov)
   end
 
   // Commands held until taken

@@ -54,14 +54,14 @@ constexpr uint32_t kWriteErrOffset = kEpochSize / 2;
 
 // Packed field positions, least significant bit first
 constexpr int kCmdKilled = 0;
-constexpr int kCmdNoise = 1;
-constexpr int kCmdBeats = 2;
-constexpr int kCmdAddr = 6;
-constexpr int kCmdSlot = 38;
+constexpr int kCmdNoise = 6;
+constexpr int kCmdBeats = 7;
+constexpr int kCmdAddr = 11;
+constexpr int kCmdSlot = 43;
 constexpr int kRdBeatKilled = 256;
 constexpr int kRdBeatLast = 257;
-constexpr int kRdBeatNoise = 258;
-constexpr int kRdBeatSlot = 259;
+constexpr int kRdBeatNoise = 263;
+constexpr int kRdBeatSlot = 264;
 constexpr int kWrStrb = 256;
 constexpr int kWrLast = 288;
 constexpr int kWrFirst = 289;
