@@ -178,6 +178,7 @@ module oyx_aug
     fresh.eoj = pair_i.eoj && fresh.pair_last;
     fresh.killed = pair_i.killed;
     fresh.nodata = pair_i.killed;
+    fresh.w = pair_i.killed ? '0 : pair_i.w[pair_task_q];
     fresh.m = pair_ctx.m;
     fresh.n = pair_ctx.n;
     fresh.base = alloc_ring_q;
@@ -326,6 +327,7 @@ module oyx_aug
     out_d.hdr.killed = head_task.killed || head_task.scale.killed;
     out_d.hdr.singular = head_task.scale.singular;
     out_d.hdr.floored = head_task.scale.floored;
+    out_d.hdr.w = head_task.w;
     out_d.hdr.inv_sigma_mant = head_task.scale.singular ? '0 : head_task.ys;
     out_d.hdr.inv_sigma_exp = ExpW'(head_task.scale.v) - ExpW'(SigmaExpBias);
     out_d.is_diag = (phase_q == OUT_DIAG);
@@ -442,7 +444,8 @@ module oyx_aug
 
   // Checks
   logic unused;
-  assign unused = ^{hn_beat_i.slot, hn_beat_i.last, hn_beat_i.is_noise, pair_ctx, norm_fetch_task,
+  assign unused = ^{hn_beat_i.slot, hn_beat_i.last, hn_beat_i.is_noise, hn_beat_i.is_cov, hn_beat_i.w,
+                    pair_ctx, norm_fetch_task,
                     norm_row_task, send_fetch_task, send_row_task, head_task, send_row, norm_last};
 
 `ifndef SYNTHESIS
@@ -489,6 +492,7 @@ module oyx_aug
       RowsOfOtherTask,
       send_row_valid && (phase_q == OUT_ROWS) && (send_row_ptr_q != head_ptr_q + 1'b1))
   `OYX_ASSERT(BoundedTasks, 32'(task_ptr_t'(alloc_ptr_q - head_ptr_q)) <= TaskDepth)
+  `OYX_ASSERT_NEVER(CovarianceBeat, hn_beat_valid_i && hn_beat_i.is_cov)
 
   for (genvar n = 0; n < MaxN; n++) begin : gen_diag_checks
     logic signed [VarShiftW+1:0] offset;

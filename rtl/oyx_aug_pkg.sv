@@ -59,6 +59,7 @@ package oyx_aug_pkg;
     logic eoj;
     logic killed;
     logic nodata;
+    wref_t w;
     logic [DimW-1:0] m;
     logic [DimW-1:0] n;
     ring_ptr_t base;

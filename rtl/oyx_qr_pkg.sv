@@ -88,6 +88,10 @@ package oyx_qr_pkg;
     logic [RsqW-1:0]        inv_sigma_mant;
     logic signed [ExpW-1:0] inv_sigma_exp;
     logic                   pair_last;
+    logic                   occ;
+    logic                   killed;
+    wref_t                  w;
+    logic                   w_last;
   } filt_layer_t;
 
   // Lane products of one filter row read

@@ -301,9 +301,16 @@ module oyx_qrd_seq
   assign rd_en_o   = row_issue && !row_generated;
   assign rd_addr_o = {row_ctx, row_addr};
 
-  // Hand the layer to filt when its pass starts
+  // Hand the layer to filt when its pass starts. Both occasions of a PRB share its W slot, and
+  // the last layer of either may come last, so the slot ends with the pair.
   logic [CtxW-1:0] other_ctx;
   logic other_done;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the occasion count of the job is needed
+  job_ctx_t pick_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pick_job = ctx_i[hdr_q[pick_ctx].slot];
 
   assign other_ctx = pick_ctx ^ CtxW'(1);
   assign other_done = single_q[pick_ctx[CtxW-1]] || (state_q[other_ctx] == CTX_DONE);
@@ -311,17 +318,22 @@ module oyx_qrd_seq
   assign layer_valid_o = pass_start && pick_filt;
 
   always_comb begin
-    layer_o                = '0;
-    layer_o.slot           = hdr_q[pick_ctx].slot;
-    layer_o.task_idx       = hdr_q[pick_ctx].task_idx;
-    layer_o.layer          = layer_q[pick_ctx];
-    layer_o.m              = m_q[pick_ctx];
-    layer_o.qm             = qm_q[pick_ctx];
-    layer_o.singular       = hdr_q[pick_ctx].singular || singular_i[pick_ctx];
-    layer_o.floored        = hdr_q[pick_ctx].floored;
+    layer_o = '0;
+    layer_o.slot = hdr_q[pick_ctx].slot;
+    layer_o.task_idx = hdr_q[pick_ctx].task_idx;
+    layer_o.layer = layer_q[pick_ctx];
+    layer_o.m = m_q[pick_ctx];
+    layer_o.qm = qm_q[pick_ctx];
+    layer_o.singular = hdr_q[pick_ctx].singular || singular_i[pick_ctx];
+    layer_o.floored = hdr_q[pick_ctx].floored;
     layer_o.inv_sigma_mant = hdr_q[pick_ctx].inv_sigma_mant;
-    layer_o.inv_sigma_exp  = hdr_q[pick_ctx].inv_sigma_exp;
-    layer_o.pair_last      = (DimW'(layer_q[pick_ctx]) == n_q[pick_ctx] - 1'b1) && other_done;
+    layer_o.inv_sigma_exp = hdr_q[pick_ctx].inv_sigma_exp;
+    layer_o.pair_last = (DimW'(layer_q[pick_ctx]) == n_q[pick_ctx] - 1'b1) && other_done;
+    layer_o.occ = hdr_q[pick_ctx].occ;
+    layer_o.killed = hdr_q[pick_ctx].killed;
+    layer_o.w = hdr_q[pick_ctx].w;
+    layer_o.w_last         = hdr_q[pick_ctx].w.valid && (pick_job.two_occ ? layer_o.pair_last :
+        (DimW'(layer_q[pick_ctx]) == n_q[pick_ctx] - 1'b1));
   end
 
   // Load rows from aug

@@ -82,7 +82,7 @@ module oyx_qrd_tb
     row.row                = row_data_i;
   end
 
-  // Reciprocal unit with the aug client idle
+  // Reciprocal unit with the aug and wht clients idle
   logic     [RsqClients-1:0] rsq_req_valid;
   rsq_req_t [RsqClients-1:0] rsq_req;
   logic     [RsqClients-1:0] rsq_req_ready;
@@ -91,6 +91,8 @@ module oyx_qrd_tb
 
   assign rsq_req_valid[RsqClientAug] = 1'b0;
   assign rsq_req[RsqClientAug]       = '0;
+  assign rsq_req_valid[RsqClientWht] = 1'b0;
+  assign rsq_req[RsqClientWht]       = '0;
 
   oyx_rsqrt u_rsqrt (
       .clk_i      (clk_i),
