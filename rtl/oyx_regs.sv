@@ -165,6 +165,7 @@ module oyx_regs
     cmpl_words[3] = cmpl_window.sat_count;
     cmpl_words[4] = {cmpl_window.floored_count, cmpl_window.singular_count};
     cmpl_words[5] = cmpl_window.cycles;
+    cmpl_words[6] = {cmpl_window.irc_diag_count, cmpl_window.irc_floored_count};
   end
 
   // Decode the address. Read data is loaded at the end of the setup cycle, so every field reads

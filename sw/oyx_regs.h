@@ -78,6 +78,7 @@
 #define OYX_DESC_S_SHIFT 12u
 #define OYX_DESC_S_MASK 0x0000F000u
 #define OYX_DESC_TWO_OCC (1u << 16)
+#define OYX_DESC_IRC (1u << 17)
 #define OYX_DESC_SPLIT_SHIFT 20u
 #define OYX_DESC_SPLIT_MASK 0x00F00000u
 
@@ -111,6 +112,7 @@
 #define OYX_NUM_PRB 273u
 #define OYX_H_ALIGN 32u
 #define OYX_NOISE_ALIGN 4u
+#define OYX_COV_ALIGN 32u
 #define OYX_IQ_ALIGN 32u
 #define OYX_LLR_ALIGN 2u
 #define OYX_SINR_ALIGN 32u
@@ -123,6 +125,7 @@
 #define OYX_CMPL_WORD_SAT_COUNT 3u
 #define OYX_CMPL_WORD_TASKS 4u
 #define OYX_CMPL_WORD_CYCLES 5u
+#define OYX_CMPL_WORD_IRC 6u
 
 /* Completion record word 0 */
 #define OYX_CMPL_TAG_SHIFT 0u
@@ -135,6 +138,12 @@
 #define OYX_CMPL_SINGULAR_MASK 0x0000FFFFu
 #define OYX_CMPL_FLOORED_SHIFT 16u
 #define OYX_CMPL_FLOORED_MASK 0xFFFF0000u
+
+/* Completion record word 6, IRC jobs */
+#define OYX_CMPL_IRC_FLOORED_SHIFT 0u
+#define OYX_CMPL_IRC_FLOORED_MASK 0x0000FFFFu
+#define OYX_CMPL_IRC_DIAG_SHIFT 16u
+#define OYX_CMPL_IRC_DIAG_MASK 0xFFFF0000u
 
 /* Completion status codes */
 #define OYX_CMPL_STATUS_OK 0u
