@@ -20,12 +20,16 @@ rtl/oyx_job_offset.sv
 rtl/oyx_job_hn.sv
 rtl/oyx_job_iq.sv
 rtl/oyx_job_banks.sv
+rtl/oyx_job_wslot.sv
 rtl/oyx_job.sv
 
 // DMA
 rtl/oyx_dma_rd.sv
 rtl/oyx_dma_wr.sv
 rtl/oyx_dma.sv
+
+// Whitening
+rtl/oyx_wht.sv
 
 // Augmented matrix
 rtl/oyx_aug_rows.sv

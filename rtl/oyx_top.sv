@@ -1,5 +1,7 @@
 // Oyonnax-MIMO top level
 
+`include "oyx_assert.svh"
+
 module oyx_top
   import oyx_pkg::*;
 #(
@@ -118,6 +120,9 @@ module oyx_top
   logic                                          hn_beat_valid;
   rd_beat_t                                      hn_beat;
   logic          [           5:0]                hn_credit;
+  logic                                          wht_beat_valid;
+  rd_beat_t                                      wht_beat;
+  logic          [           5:0]                aug_credit;
   logic                                          iq_beat_valid;
   rd_beat_t                                      iq_beat;
   logic          [           5:0]                iq_credit;
@@ -157,6 +162,16 @@ module oyx_top
   logic                                          row_valid;
   aug_row_t                                      row;
   logic                                          row_ready;
+
+  // Whitening
+  logic                                          filt_wr_valid;
+  fbuf_wr_t                                      filt_wr;
+  logic                                          filt_bank_done;
+  logic                                          wslot_free_valid;
+  wslot_t                                        wslot_free;
+  logic                                          wht_stat_valid;
+  wht_stat_t                                     wht_stat;
+  logic                                          wht_idle;
 
   // Filter store
   logic                                          fbuf_wr_valid;
@@ -210,48 +225,53 @@ module oyx_top
   );
 
   oyx_job u_job (
-      .clk_i            (clk_i),
-      .rst_ni           (rst_n),
-      .clear_i          (soft_clear),
-      .desc_valid_i     (desc_valid),
-      .desc_i           (desc_entry),
-      .desc_ready_o     (desc_ready),
-      .cmpl_valid_o     (cmpl_valid),
-      .cmpl_o           (cmpl),
-      .abort_i          (ctrl_abort),
-      .soft_reset_i     (ctrl_soft_reset),
-      .idle_o           (job_idle),
-      .jobs_active_o    (jobs_active),
-      .ctx_o            (ctx),
-      .kill_o           (kill),
-      .hn_cmd_valid_o   (hn_cmd_valid),
-      .hn_cmd_o         (hn_cmd),
-      .hn_cmd_ready_i   (hn_cmd_ready),
-      .iq_cmd_valid_o   (iq_cmd_valid),
-      .iq_cmd_o         (iq_cmd),
-      .iq_cmd_ready_i   (iq_cmd_ready),
-      .pair_valid_o     (pair_valid),
-      .pair_o           (pair),
-      .pair_ready_i     (pair_ready),
-      .qr_bank_valid_o  (qr_bank_valid),
-      .qr_bank_o        (qr_bank),
-      .qr_bank_ready_i  (qr_bank_ready),
-      .qr_bank_done_i   (qr_bank_done),
-      .eq_pair_valid_o  (eq_pair_valid),
-      .eq_pair_o        (eq_pair),
-      .eq_pair_ready_i  (eq_pair_ready),
-      .eq_bank_release_i(eq_bank_release),
-      .bank_state_o     (bank_state),
-      .eoj_valid_i      (eoj_valid),
-      .eoj_i            (eoj),
-      .dma_slot_idle_i  (dma_slot_idle),
-      .dma_idle_i       (dma_idle),
-      .rd_err_valid_i   (rd_err_valid),
-      .rd_err_slot_i    (rd_err_slot),
-      .rd_err_addr_i    (rd_err_addr),
-      .wr_err_valid_i   (wr_err_valid),
-      .wr_err_slot_i    (wr_err_slot),
-      .wr_err_addr_i    (wr_err_addr)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .clear_i           (soft_clear),
+      .desc_valid_i      (desc_valid),
+      .desc_i            (desc_entry),
+      .desc_ready_o      (desc_ready),
+      .cmpl_valid_o      (cmpl_valid),
+      .cmpl_o            (cmpl),
+      .abort_i           (ctrl_abort),
+      .soft_reset_i      (ctrl_soft_reset),
+      .idle_o            (job_idle),
+      .jobs_active_o     (jobs_active),
+      .ctx_o             (ctx),
+      .kill_o            (kill),
+      .hn_cmd_valid_o    (hn_cmd_valid),
+      .hn_cmd_o          (hn_cmd),
+      .hn_cmd_ready_i    (hn_cmd_ready),
+      .iq_cmd_valid_o    (iq_cmd_valid),
+      .iq_cmd_o          (iq_cmd),
+      .iq_cmd_ready_i    (iq_cmd_ready),
+      .pair_valid_o      (pair_valid),
+      .pair_o            (pair),
+      .pair_ready_i      (pair_ready),
+      .qr_bank_valid_o   (qr_bank_valid),
+      .qr_bank_o         (qr_bank),
+      .qr_bank_ready_i   (qr_bank_ready),
+      .qr_bank_done_i    (qr_bank_done),
+      .eq_pair_valid_o   (eq_pair_valid),
+      .eq_pair_o         (eq_pair),
+      .eq_pair_ready_i   (eq_pair_ready),
+      .eq_bank_release_i (eq_bank_release),
+      .bank_state_o      (bank_state),
+      .eoj_valid_i       (eoj_valid),
+      .eoj_i             (eoj),
+      .dma_slot_idle_i   (dma_slot_idle),
+      .dma_idle_i        (dma_idle),
+      .rd_err_valid_i    (rd_err_valid),
+      .rd_err_slot_i     (rd_err_slot),
+      .rd_err_addr_i     (rd_err_addr),
+      .wr_err_valid_i    (wr_err_valid),
+      .wr_err_slot_i     (wr_err_slot),
+      .wr_err_addr_i     (wr_err_addr),
+      .wslot_free_valid_i(wslot_free_valid),
+      .wslot_free_i      (wslot_free),
+      .stat_valid_i      (wht_stat_valid),
+      .stat_i            (wht_stat),
+      .wht_idle_i        (wht_idle)
   );
 
   oyx_dma u_dma (
@@ -320,6 +340,35 @@ module oyx_top
       .m_axi_rready_o (m_axi_rready_o)
   );
 
+  oyx_wht u_wht (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_n),
+      .clear_i           (soft_clear),
+      .ctx_i             (ctx),
+      .dma_beat_valid_i  (hn_beat_valid),
+      .dma_beat_i        (hn_beat),
+      .dma_credit_o      (hn_credit),
+      .aug_beat_valid_o  (wht_beat_valid),
+      .aug_beat_o        (wht_beat),
+      .aug_credit_i      (aug_credit),
+      .rsq_req_valid_o   (rsq_req_valid[RsqClientWht]),
+      .rsq_req_o         (rsq_req[RsqClientWht]),
+      .rsq_req_ready_i   (rsq_req_ready[RsqClientWht]),
+      .rsq_rsp_valid_i   (rsq_rsp_valid),
+      .rsq_rsp_i         (rsq_rsp),
+      .filt_wr_valid_i   (filt_wr_valid),
+      .filt_wr_i         (filt_wr),
+      .filt_bank_done_i  (filt_bank_done),
+      .fbuf_wr_valid_o   (fbuf_wr_valid),
+      .fbuf_wr_o         (fbuf_wr),
+      .bank_done_o       (qr_bank_done),
+      .wslot_free_valid_o(wslot_free_valid),
+      .wslot_free_o      (wslot_free),
+      .stat_valid_o      (wht_stat_valid),
+      .stat_o            (wht_stat),
+      .idle_o            (wht_idle)
+  );
+
   oyx_aug u_aug (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
@@ -328,9 +377,9 @@ module oyx_top
       .pair_valid_i   (pair_valid),
       .pair_i         (pair),
       .pair_ready_o   (pair_ready),
-      .hn_beat_valid_i(hn_beat_valid),
-      .hn_beat_i      (hn_beat),
-      .hn_credit_o    (hn_credit),
+      .hn_beat_valid_i(wht_beat_valid),
+      .hn_beat_i      (wht_beat),
+      .hn_credit_o    (aug_credit),
       .rsq_req_valid_o(rsq_req_valid[RsqClientAug]),
       .rsq_req_o      (rsq_req[RsqClientAug]),
       .rsq_req_ready_i(rsq_req_ready[RsqClientAug]),
@@ -397,9 +446,9 @@ module oyx_top
       .bank_valid_i   (qr_bank_valid),
       .bank_i         (qr_bank),
       .bank_ready_o   (qr_bank_ready),
-      .bank_done_o    (qr_bank_done),
-      .fbuf_wr_valid_o(fbuf_wr_valid),
-      .fbuf_wr_o      (fbuf_wr),
+      .bank_done_o    (filt_bank_done),
+      .fbuf_wr_valid_o(filt_wr_valid),
+      .fbuf_wr_o      (filt_wr),
       .busy_o         (filt_busy)
   );
 
@@ -473,5 +522,71 @@ module oyx_top
       .eoj_valid_o(eoj_valid),
       .eoj_o      (eoj)
   );
+
+`ifndef SYNTHESIS
+  localparam int unsigned RowsOwedW = 6;
+
+  // Count the filter rows that each W slot still owes the fold
+  logic     [NumWSlots-1:0][RowsOwedW-1:0] rows_owed_q;
+  logic                                    pair_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Only the layer count and the occasion count are needed
+  job_ctx_t                                pair_job;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign pair_take = pair_valid && pair_ready;
+  assign pair_job  = ctx[pair.slot];
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_owed_q <= '0;
+    end else if (soft_clear) begin
+      rows_owed_q <= '0;
+    end else begin
+      for (int w = 0; w < NumWSlots; w++) begin
+        rows_owed_q[w] <= rows_owed_q[w]
+            + ((pair_take && pair.w[0].valid && (pair.w[0].idx == wslot_t'(w))) ?
+               RowsOwedW'(pair_job.n) : '0)
+            + ((pair_take && pair.two_tasks && pair.w[1].valid && (pair.w[1].idx == wslot_t'(w))) ?
+               RowsOwedW'(pair_job.n) : '0)
+            - RowsOwedW'(filt_wr_valid && filt_wr.w.valid && (filt_wr.w.idx == wslot_t'(w)));
+      end
+    end
+  end
+
+  // A W slot is named by a new pair only once every row of its last PRB has left filt, the last
+  // row of a PRB carries w_last, and a slot is freed only after that row
+  `OYX_ASSERT_AT(wslot_reused_early_a, clk_i, rst_n,
+                 !(pair_take && pair.w[0].valid && (rows_owed_q[pair.w[0].idx] != '0)))
+  `OYX_ASSERT_AT(
+      wslot_second_reused_early_a, clk_i, rst_n,
+      !(pair_take && pair.two_tasks && pair.w[1].valid && !pair_job.two_occ && (rows_owed_q[pair.w[1].idx] != '0)))
+  `OYX_ASSERT_AT(wslot_row_unowed_a, clk_i, rst_n,
+                 !(filt_wr_valid && filt_wr.w.valid && (rows_owed_q[filt_wr.w.idx] == '0)))
+  `OYX_ASSERT_AT(
+      wslot_last_row_a, clk_i, rst_n,
+      !(filt_wr_valid && filt_wr.w.valid) || (filt_wr.w_last == (rows_owed_q[filt_wr.w.idx] == RowsOwedW'(1))))
+  `OYX_ASSERT_AT(wslot_freed_with_rows_a, clk_i, rst_n,
+                 !(wslot_free_valid && (rows_owed_q[wslot_free] != '0)))
+
+  // Count the filter rows between filt and the filter store
+  localparam int unsigned RowsHeldW = 6;
+
+  logic [RowsHeldW-1:0] rows_held_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      rows_held_q <= '0;
+    end else if (soft_clear) begin
+      rows_held_q <= '0;
+    end else begin
+      rows_held_q <= rows_held_q + RowsHeldW'(filt_wr_valid) - RowsHeldW'(fbuf_wr_valid);
+    end
+  end
+
+  // The bank is handed back only when every row of the pair is in the filter store
+  `OYX_ASSERT_AT(bank_done_rows_written_a, clk_i, rst_n,
+                 !(qr_bank_done && ((rows_held_q != '0) || filt_wr_valid)))
+`endif
 
 endmodule
