@@ -24,7 +24,9 @@ PROOFS := \
 	job_banks:prove \
 	job_banks:cover \
 	job_slots:prove \
-	job_slots:cover
+	job_slots:cover \
+	job_wslot:prove \
+	job_wslot:cover
 
 # Keep solver temporaries short-pathed, because yosys-abc hangs on a long TMPDIR
 export TMPDIR := /tmp

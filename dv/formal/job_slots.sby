@@ -15,7 +15,7 @@ prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS oyx_pkg.sv oyx_fifo.sv oyx_job_check.sv oyx_job_offset.sv oyx_job_hn.sv oyx_job_iq.sv oyx_job_banks.sv oyx_job.sv oyx_job_fv.sv --top oyx_job_fv
+read_slang -DSYNTHESIS oyx_pkg.sv oyx_fifo.sv oyx_job_check.sv oyx_job_offset.sv oyx_job_hn.sv oyx_job_iq.sv oyx_job_banks.sv oyx_job_wslot.sv oyx_job.sv oyx_job_fv.sv --top oyx_job_fv
 prep -top oyx_job_fv
 async2sync
 dffunmap
@@ -29,5 +29,6 @@ dffunmap
 ../../rtl/oyx_job_hn.sv
 ../../rtl/oyx_job_iq.sv
 ../../rtl/oyx_job_banks.sv
+../../rtl/oyx_job_wslot.sv
 ../../rtl/oyx_job.sv
 oyx_job_fv.sv

@@ -10,7 +10,10 @@ module oyx_job_banks_fv
     input pair_cmd_t pair_i,
     input logic      pick_i,
     input logic      qr_bank_ready_i,
-    input logic      qr_bank_done_i,
+    input logic      filt_row_i,
+    input logic      filt_done_i,
+    input logic      wht_row_i,
+    input logic      wht_done_i,
     input logic      eq_pair_ready_i,
     input logic      eq_bank_release_i
 );
@@ -18,6 +21,8 @@ module oyx_job_banks_fv
   localparam int unsigned PairDepth = 4;
   localparam int unsigned PtrW = $clog2(PairDepth);
   localparam int unsigned PairLevelW = $clog2(PairDepth + 1);
+  localparam int unsigned RowsHeld = 3;
+  localparam int unsigned RowsW = 2;
 
   // The pair store does not look at its data, so only the watched pair carries a nonzero value
   localparam pair_cmd_t Marker = pair_cmd_t'(1);
@@ -30,6 +35,7 @@ module oyx_job_banks_fv
   bank_state_e [NumBanks-1:0] bank_state;
   logic                       qr_grant;
   logic                       idle;
+  logic                       qr_bank_done;
 
   oyx_job_banks dut (
       .clk_i            (clk_i),
@@ -41,7 +47,7 @@ module oyx_job_banks_fv
       .qr_bank_valid_o  (qr_bank_valid),
       .qr_bank_o        (qr_bank),
       .qr_bank_ready_i  (qr_bank_ready_i),
-      .qr_bank_done_i   (qr_bank_done_i),
+      .qr_bank_done_i   (qr_bank_done),
       .eq_pair_valid_o  (eq_pair_valid),
       .eq_pair_o        (eq_pair),
       .eq_pair_ready_i  (eq_pair_ready_i),
@@ -64,6 +70,21 @@ module oyx_job_banks_fv
   assign eq_fire = eq_pair_valid && eq_pair_ready_i;
   assign restart = !rst_ni || clear_i;
 
+  // Abstract filt and oyx_wht. Filt writes rows to the bank it holds and then signals done. The
+  // whitening unit holds a few rows and writes each to the filter store at any later time, and it
+  // passes done on only after every row received before it has been written.
+  logic             filt_holds_q;
+  logic             done_held_q;
+  logic [RowsW-1:0] rows_q;
+  logic             filt_row;
+  logic             filt_done;
+  logic             wht_row;
+
+  assign filt_row = filt_row_i && filt_holds_q && (32'(rows_q) < RowsHeld) && !clear_i;
+  assign filt_done = filt_done_i && filt_holds_q && !filt_row && !clear_i;
+  assign wht_row = wht_row_i && (rows_q != '0) && !clear_i;
+  assign qr_bank_done = wht_done_i && done_held_q && (rows_q == '0) && !clear_i;
+
   // Follow the bank the QR side holds and the banks the equalizer holds, oldest first
   logic       qr_holds_q;
   logic       qr_held_q;
@@ -73,13 +94,27 @@ module oyx_job_banks_fv
 
   always_ff @(posedge clk_i) begin
     if (restart) begin
+      filt_holds_q <= 1'b0;
+      done_held_q  <= 1'b0;
+      rows_q       <= '0;
+    end else begin
+      if (grant) filt_holds_q <= 1'b1;
+      else if (filt_done) filt_holds_q <= 1'b0;
+      if (filt_done) done_held_q <= 1'b1;
+      else if (qr_bank_done) done_held_q <= 1'b0;
+      rows_q <= rows_q + RowsW'(filt_row) - RowsW'(wht_row);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (restart) begin
       qr_holds_q <= 1'b0;
       eq_count_q <= '0;
     end else begin
       if (grant) begin
         qr_holds_q <= 1'b1;
         qr_held_q  <= qr_bank;
-      end else if (qr_bank_done_i) begin
+      end else if (qr_bank_done) begin
         qr_holds_q <= 1'b0;
       end
       eq_count_q <= eq_count_q + 2'(eq_fire) - 2'(eq_bank_release_i);
@@ -144,13 +179,12 @@ module oyx_job_banks_fv
     end
   end
 
-  // Environment: pushes only with space, done only from the QR side holding a bank, releases
-  // only from the equalizer holding one, and the marker only on the watched pair
+  // Environment: pushes only with space, releases only from the equalizer holding a bank, and
+  // the marker only on the watched pair
   always_comb begin
     if (first_q) assume (!rst_ni);
     if (pair_push_i) assume (pair_space && !clear_i);
     assume (pair_i == (pick ? Marker : '0));
-    if (qr_bank_done_i) assume (qr_holds_q && !clear_i);
     if (eq_bank_release_i) assume ((eq_count_q != '0) && !clear_i);
   end
 
@@ -220,9 +254,16 @@ module oyx_job_banks_fv
     end
   end
 
-  // Ownership and order
+  // Ownership and order. Every row that leaves the whitening unit goes to the bank in
+  // QR_WRITING, so the equalizer never reads a bank with a row still on its way.
   always_comb begin
     if (rst_ni && !first_q) begin
+      assert (qr_holds_q == (filt_holds_q || done_held_q));
+      assert (!(filt_holds_q && done_held_q));
+      assert (32'(rows_q) <= RowsHeld);
+      if (rows_q != '0) assert (qr_holds_q);
+      if (wht_row) assert (bank_state[qr_held_q] == BANK_QR_WRITING);
+      if (qr_bank_done) assert (bank_state[qr_held_q] == BANK_QR_WRITING);
       if (grant) begin
         assert (bank_state[qr_bank] == BANK_FREE);
         assert (!qr_holds_q);
@@ -268,6 +309,7 @@ module oyx_job_banks_fv
       cover ((bank_state[0] == BANK_EQ_READING) && (bank_state[1] == BANK_EQ_READING));
       cover ((bank_state[0] == BANK_FULL) && (bank_state[1] == BANK_QR_WRITING) && eq_fire);
       cover (eq_fire && (eq_pair.pair == Marker));
+      cover (wht_row && done_held_q && (bank_state[!qr_held_q] == BANK_EQ_READING));
     end
   end
 

@@ -26,7 +26,12 @@ module oyx_job_fv
     input addr_t                      rd_err_addr_i,
     input logic                       wr_err_valid_i,
     input slot_t                      wr_err_slot_i,
-    input addr_t                      wr_err_addr_i
+    input addr_t                      wr_err_addr_i,
+    input logic                       wslot_free_valid_i,
+    input wslot_t                     wslot_free_i,
+    input logic                       stat_valid_i,
+    input wht_stat_t                  stat_i,
+    input logic                       wht_idle_i
 );
 
   localparam int unsigned CountW = 4;
@@ -39,6 +44,7 @@ module oyx_job_fv
 
   // Encodings private to the command generators
   localparam logic [2:0] HnIdle = 3'd0;
+  localparam logic [2:0] HnCmd = 3'd3;
   localparam logic [2:0] HnPair = 3'd4;
   localparam logic [1:0] IqIdle = 2'd0;
   localparam logic [1:0] IqCmd = 2'd2;
@@ -104,7 +110,12 @@ module oyx_job_fv
       .rd_err_addr_i    (rd_err_addr_i),
       .wr_err_valid_i   (wr_err_valid_i),
       .wr_err_slot_i    (wr_err_slot_i),
-      .wr_err_addr_i    (wr_err_addr_i)
+      .wr_err_addr_i    (wr_err_addr_i),
+      .wslot_free_valid_i(wslot_free_valid_i),
+      .wslot_free_i     (wslot_free_i),
+      .stat_valid_i     (stat_valid_i),
+      .stat_i           (stat_i),
+      .wht_idle_i       (wht_idle_i)
   );
 
   // Start in reset
@@ -153,11 +164,13 @@ module oyx_job_fv
     end
   end
 
-  // Environment: one end-of-job marker per started job, bus errors only for started jobs, and a
-  // clear only when the block is idle
+  // Environment: one end-of-job marker per started job, bus errors and factor outcomes only for
+  // started jobs, W slots released only while in use, and a clear only when the block is idle
   always_comb begin
     if (first_q) assume (!rst_ni);
     if (eoj_valid_i) assume (started_q[eoj_i.slot] && !eoj_q[eoj_i.slot]);
+    if (stat_valid_i) assume (started_q[stat_i.slot] && !eoj_q[stat_i.slot]);
+    if (wslot_free_valid_i) assume (!dut.u_hn.u_wslot.free_q[wslot_free_i]);
     if (rd_err_valid_i) assume (started_q[rd_err_slot_i]);
     if (wr_err_valid_i) assume (started_q[wr_err_slot_i]);
     if (clear_i) assume (idle && !desc_valid_i);
@@ -246,6 +259,9 @@ module oyx_job_fv
       if (hn_cmd_valid) assert (started_q[hn_cmd.slot] && !hn_done_q[hn_cmd.slot]);
       if (pair_valid) assert (started_q[pair.slot] && !hn_done_q[pair.slot]);
       if (iq_cmd_valid) assert (started_q[iq_cmd.slot] && !iq_done_q[iq_cmd.slot]);
+      if (dut.u_hn.state_q >= HnCmd) begin
+        assert (!(dut.u_hn.w_q[0].valid && dut.u_hn.pair_killed_q));
+      end
       assert ((kill & ~started_q) == '0);
       assert (32'(jobs_active) <= NumSlots);
       assert (32'(owed_q) <= NumSlots + 1);
