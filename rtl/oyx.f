@@ -3,6 +3,7 @@
 
 // Packages
 rtl/oyx_pkg.sv
+rtl/oyx_wht_pkg.sv
 rtl/oyx_aug_pkg.sv
 rtl/oyx_dma_pkg.sv
 rtl/oyx_qr_pkg.sv
@@ -29,6 +30,10 @@ rtl/oyx_dma_wr.sv
 rtl/oyx_dma.sv
 
 // Whitening
+rtl/oyx_wht_mac.sv
+rtl/oyx_wht_stage.sv
+rtl/oyx_wht_factor.sv
+rtl/oyx_wht_fold.sv
 rtl/oyx_wht.sv
 
 // Augmented matrix
