@@ -1142,6 +1142,5 @@ int main(int argc, char** argv) {
     }
   }
   std::printf("wht: %zu seeds, %d failed\n", seeds.size(), failures);
-  std::printf("wht: %s\n", failures == 0 ? "PASS" : "FAIL");
   return failures == 0 ? 0 : 1;
 }
