@@ -6,6 +6,7 @@ import sys
 
 import numpy as np
 
+import accuracy
 import corners
 import oyx_model
 import reference
@@ -241,7 +242,7 @@ def main():
 
     # IRC channel set at two received levels, and the IRC corners
     def irc_set():
-        return (prb for _, prb in reference.interference_set(args.irc_prbs, 12))
+        return (prb for _, prb in reference.interference_set(args.irc_prbs, accuracy.RE_PER_CHANNEL))
 
     print(f"\nranges IRC: interference channel set, {args.irc_prbs} PRBs, seed {reference.IRC_SEED}")
     irc_failures = irc_study("IRC set, received rms 4096", irc_set())

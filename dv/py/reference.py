@@ -1,4 +1,4 @@
-"""Channels, floating-point MMSE and max-log references."""
+"""Channels, floating-point MMSE and IRC, and max-log references."""
 
 import numpy as np
 import scipy.linalg
