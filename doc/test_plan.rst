@@ -226,6 +226,126 @@ Corner cases
        ``err_slot_8x8_last_write``
      - ``error_mid_job``
 
+Interference-rejection combining
+--------------------------------
+
+An IRC job (descriptor word 1 bit 17) is checked like an MMSE job: every LLR
+and SINR byte against the model, every byte outside the job's outputs never
+written, and the whole record, including word 6 (IRC_FLOORED_COUNT and
+IRC_DIAG_COUNT), which must be zero for an MMSE job and for an
+INVALID_DESCRIPTOR or FLUSHED record. The AXI model accepts reads of an IRC
+job only inside the whole beats of its covariance items, its H items and its
+IQ items.
+
+The stimulus draws 1 to 4 interferers per PRB, each with its own Rayleigh or
+correlated M x 1 channel and its own modulation, at -10 to 30 dB over the
+noise, with the wanted layers at 0 to 30 dB SNR. The noise level is chosen so
+that the received power matches an MMSE job of the same level. The
+covariance item is either exact (the sum of the interferer covariances plus
+s2 I) or the sample covariance of 24 residual samples, rounded to integers,
+and the received samples are H x plus every interferer's channel times its
+own symbol plus noise. Channel and interferers are fixed over a PRB, and the
+second occasion's channel can be scaled against the first (-24 to +3 dB).
+Some jobs write random values into the ignored imaginary parts of the
+diagonal. The corner kinds replace the covariance of a PRB: zero, rank one
+(one interferer at 25 to 30 dB, integer channel and no noise, so R is
+exactly rank one), the indefinite 2^20 [[1,2,0],[2,1,2],[0,2,1]] (on the
+first three antennas, 2^20 on any further diagonal entry), one diagonal
+entry negated, every diagonal entry negated or zero, and s2 I.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``irc_shape_1x1``, ``irc_shape_2x2``, ``irc_shape_3x3``,
+       ``irc_shape_4x2``, ``irc_shape_4x4``, ``irc_shape_8x4``,
+       ``irc_shape_8x8``
+     - Four jobs of the shape: one occasion with QPSK and 64-QAM, two
+       occasions with 16-QAM (second occasion 24 dB weaker) and 256-QAM (3 dB
+       stronger), exact and estimated covariances, bit-exact
+   * - ``mix_irc_random``
+     - 24 back-to-back MMSE and IRC jobs of random shapes, including 2x2,
+       3x3, 4x4 and 8x8 of both kinds, without draining, bit-exact
+   * - ``shapes_all_irc``
+     - Every shape from 1x1 to 8x8 as an IRC job, with one-PRB MMSE jobs of
+       random shapes in between
+   * - ``b2b_irc_one_prb_layer_change``
+     - One-PRB IRC jobs followed by MMSE jobs with another layer count, and
+       the reverse
+   * - ``irc_record_counts``
+     - Jobs whose PRBs draw every covariance kind. The model must count every
+       indefinite and negative-diagonal PRB (M of 2 or more) in
+       IRC_DIAG_COUNT and every rank-one PRB in IRC_FLOORED_COUNT, and the
+       block's word 6 must match the model's
+   * - ``perf_slot_irc``
+     - The IRC slot job (273 PRBs, 8x8, 256-QAM, 12 symbols, two occasions,
+       estimated covariances) under the acceptance profile: at most 184,000
+       cycles (record word 5), and PERF_QR_BUSY and PERF_EQ_BUSY each at
+       least 85% of them, measured as in ``perf_slot``
+   * - ``corner_irc_zero``, ``corner_irc_rank_one``,
+       ``corner_irc_indefinite``, ``corner_irc_negative_diagonal``
+     - Jobs with the corner covariance, each followed by an ordinary IRC job
+       of its shape. The model's word 6 is checked against the kind (ZERO and
+       non-positive diagonals count in neither field)
+   * - ``corner_irc_identity_vs_mmse``
+     - An MMSE job with noise s2 and an IRC job with R = s2 I on the same H
+       and samples. The equalized symbols of the two, formed by the model,
+       must agree within -40 dB of their energy, and both jobs run bit-exact
+   * - ``corner_irc_one_antenna``, ``corner_irc_square``
+     - M = 1 with every covariance kind, and N = M from 1 to 8 with
+       interferers at 20 to 30 dB
+   * - ``invalid_irc_descriptor``
+     - NOISE_BASE and NOISE_PRB_STRIDE multiples of 4 but not of 32 give
+       INVALID_DESCRIPTOR with no bus traffic, while the same descriptor
+       without the IRC bit is valid in the model. Valid IRC and MMSE jobs
+       follow each one, bit-exact
+   * - ``err_irc_slot_cov_slverr``, ``err_irc_slot_cov_decerr``,
+       ``err_irc_slot_h_slverr``, ``err_irc_slot_h_decerr``
+     - An error response on a covariance or H read near PRB 136 of an IRC
+       slot job, with an IRC job and an MMSE job started behind it. The slot
+       job ends with AXI_READ_ERROR and the failing address, the jobs behind
+       and an IRC and an MMSE job after it are bit-exact
+   * - ``abort_irc_mid_job``, ``soft_reset_irc_mid_job``,
+       ``reset_irc_mid_job``
+     - ABORT at PRB 40, SOFT_RESET at PRB 24 and rst_ni at PRB 16 of an 8x8
+       two-occasion IRC job with a second IRC job started behind it. An IRC
+       and an MMSE job queued behind the kill (or run after it) are
+       bit-exact
+   * - ``mix_random_recovery_irc``
+     - ``mix_random_recovery`` with about 60% of its jobs IRC, whose read
+       errors can fall on any beat of a covariance item
+
+The design review rows of the IRC plan are covered as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Row
+     - Tests
+   * - IRC1
+     - ``abort_irc_mid_job``, ``soft_reset_irc_mid_job``,
+       ``reset_irc_mid_job``, the four ``err_irc_slot_*`` tests and
+       ``mix_random_recovery_irc``
+   * - IRC2
+     - ``corner_irc_indefinite``, ``corner_irc_negative_diagonal``,
+       ``corner_irc_rank_one``, ``corner_irc_zero`` and
+       ``corner_irc_identity_vs_mmse``, with ``make corners`` and
+       ``make ranges`` on the model
+   * - IRC3
+     - The ``irc_shape_*`` tests (second occasion 24 dB weaker or 3 dB
+       stronger than the first), ``mix_irc_random`` and ``shapes_all_irc``,
+       with ``make accuracy`` on the model
+   * - IRC4
+     - ``perf_slot_irc``
+
+The tests that need several jobs started at once (the ``err_irc_slot_*``
+tests and the three kill tests) fail on the model stand-in of
+``make -C dv/tb selftest``, which starts one job at a time, so the IRC groups
+are not part of the self-test.
+
 Saturations and clamps
 ----------------------
 

@@ -319,9 +319,18 @@ void Env::compare_record(Job& job, const uint32_t words[8]) {
     log.error(fmt("%s: word 0 is 0x%08x, expected tag 0x%04x status %d", name.c_str(), words[0],
                   job.spec.tag, job.expected_status));
   }
-  if (words[6] != 0 || words[7] != 0) {
-    log.error(fmt("%s: reserved words 6 and 7 are 0x%08x 0x%08x", name.c_str(), words[6],
-                  words[7]));
+  if (words[7] != 0) {
+    log.error(fmt("%s: reserved word 7 is 0x%08x", name.c_str(), words[7]));
+  }
+
+  // Word 6 holds the IRC counts of an OK job, is zero without a job, and undefined for a killed one
+  const bool no_job = job.expected_status == oyx::kStatusInvalidDescriptor ||
+                      job.expected_status == oyx::kStatusFlushed;
+  const uint32_t word6 = expected.irc_floored_count |
+                         (static_cast<uint32_t>(expected.irc_diag_count) << 16);
+  if ((job.expected_status == oyx::kStatusOk && words[6] != word6) || (no_job && words[6] != 0)) {
+    log.error(fmt("%s: word 6 (IRC_FLOORED_COUNT and IRC_DIAG_COUNT) is 0x%08x, expected 0x%08x",
+                  name.c_str(), words[6], no_job ? 0u : word6));
   }
   if (job.expected_status == oyx::kStatusOk) {
     const uint32_t want[5] = {0, 0, expected.re_count, expected.sat_count,

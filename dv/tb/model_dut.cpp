@@ -336,6 +336,7 @@ void ModelDut::post(uint8_t status, const oyx::Record& record) {
     words[3] = record.sat_count + (fault_ == "bad_record" ? 1 : 0);
     words[4] = record.singular_count | (static_cast<uint32_t>(record.floored_count) << 16);
     words[5] = static_cast<uint32_t>(now_ - start_cycle_);
+    words[6] = record.irc_floored_count | (static_cast<uint32_t>(record.irc_diag_count) << 16);
   }
   records_.push_back(words);
   const bool irq_requested = ((desc_[0] >> 16) & 1) != 0 && status == oyx::kStatusOk;

@@ -144,11 +144,257 @@ void shape_channel(const JobSpec& spec, Rng& rng, CMat& h) {
   }
 }
 
+// Unit-energy constellation point of random bits (TS 38.211 section 5.1)
+Complex draw_point(Rng& rng, int qm, uint8_t* bits) {
+  uint8_t in_phase[4] = {};
+  uint8_t quadrature[4] = {};
+  for (int b = 0; b < qm; ++b) {
+    const uint8_t bit = static_cast<uint8_t>(rng.below(2));
+    bits[b] = bit;
+    if (b % 2 == 0) {
+      in_phase[b / 2] = bit;
+    } else {
+      quadrature[b / 2] = bit;
+    }
+  }
+  return qam_scale(qm) * Complex(pam_level(in_phase, qm / 2), pam_level(quadrature, qm / 2));
+}
+
+int32_t sat32(double value) {
+  const double rounded = std::floor(value + 0.5);
+  return static_cast<int32_t>(std::max(-2147483648.0, std::min(2147483647.0, rounded)));
+}
+
+struct Interferer {
+  std::vector<Complex> channel;
+  int qm;
+};
+
+// Lower triangle of R, row by row, with the diagonal imaginary part given apart
+void write_covariance(Memory& memory, uint32_t addr, const CMat& r, bool diagonal_junk, Rng& rng) {
+  const int m = static_cast<int>(r.size());
+  for (int row = 0; row < m; ++row) {
+    for (int col = 0; col <= row; ++col) {
+      const uint32_t at = addr + covariance_offset(row, col);
+      const int32_t im = row != col       ? sat32(r[row][col].imag())
+                         : diagonal_junk ? static_cast<int32_t>(rng.u32())
+                                          : 0;
+      memory.write32(at, static_cast<uint32_t>(sat32(r[row][col].real())));
+      memory.write32(at + 4, static_cast<uint32_t>(im));
+    }
+  }
+}
+
+JobTruth estimate_irc(Memory& memory, const JobSpec& spec, Rng& rng) {
+  constexpr int kResidualSamples = 24;
+  JobTruth truth;
+  const int occasions = spec.two_occ ? 2 : 1;
+  const int pitch = iq_pitch(spec.m);
+  const double rms = 7000.0 / static_cast<double>(1 << spec.level_shift);
+  const double noise_rel = std::pow(10.0, -spec.snr_db / 10.0);
+  const double occasion1_gain = std::pow(10.0, spec.occasion1_gain_db / 20.0);
+  truth.bits.assign(static_cast<size_t>(spec.prb_count) * spec.s * kRePerPrb * spec.n * spec.qm,
+                    0);
+  JobSpec single = spec;
+  single.n = 1;
+  single.channel = spec.channel == Channel::kCorrelated ? Channel::kCorrelated : Channel::kRayleigh;
+  uint8_t spare_bits[8];
+
+  for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
+    const uint32_t p = static_cast<uint32_t>(prb);
+    Covariance kind = spec.covariance;
+    if (kind == Covariance::kMixed) {
+      static const std::vector<Covariance> kinds = {
+          Covariance::kExact,           Covariance::kEstimated,  Covariance::kZero,
+          Covariance::kRankOne,         Covariance::kIndefinite, Covariance::kNegativeDiagonal,
+          Covariance::kNonPositiveDiagonal, Covariance::kScaledIdentity};
+      kind = rng.pick(kinds);
+    }
+    truth.covariance.push_back(kind);
+
+    // Interferers and their power over the noise
+    int count = spec.interferers > 0 ? spec.interferers : static_cast<int>(rng.range(1, 4));
+    if (kind == Covariance::kRankOne) {
+      count = 1;
+    } else if (kind == Covariance::kZero || kind == Covariance::kIndefinite ||
+               kind == Covariance::kScaledIdentity) {
+      count = 0;
+    }
+    std::vector<double> gains(static_cast<size_t>(count));
+    double interference = 0.0;
+    // Give a rank-one R a strong interferer
+    const double inr_low = kind == Covariance::kRankOne ? 25.0 : spec.inr_low_db;
+    const double inr_high = kind == Covariance::kRankOne ? 30.0 : spec.inr_high_db;
+    for (double& gain : gains) {
+      const double inr_db = inr_low + (inr_high - inr_low) * rng.uniform();
+      gain = std::pow(10.0, inr_db / 10.0);
+      interference += gain;
+    }
+
+    // Noise level that keeps the received power of an MMSE job
+    const double s2 = 2.0 * rms * rms / (spec.n / noise_rel + 1.0 + interference);
+    const double h_var = s2 / noise_rel;
+    const double noise_in_y = kind == Covariance::kRankOne ? 0.0 : s2;
+
+    // Channel of each occasion, the second correlated with the first
+    std::vector<CMat> channels;
+    CMat h = draw_channel(spec, rng, h_var);
+    for (int occ = 0; occ < occasions; ++occ) {
+      CMat scaled = h;
+      if (occ > 0) {
+        const CMat fresh = draw_channel(spec, rng, h_var);
+        for (int row = 0; row < spec.m; ++row) {
+          for (int col = 0; col < spec.n; ++col) {
+            h[row][col] = 0.9 * h[row][col] + 0.4359 * fresh[row][col];
+            scaled[row][col] = occasion1_gain * h[row][col];
+          }
+        }
+      }
+      shape_channel(spec, rng, scaled);
+      const uint32_t h_addr =
+          spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
+      for (int row = 0; row < spec.m; ++row) {
+        for (int col = 0; col < spec.n; ++col) {
+          const int16_t re = sat16(scaled[row][col].real());
+          const int16_t im = sat16(scaled[row][col].imag());
+          scaled[row][col] = Complex(re, im);
+          memory.write32(h_addr + static_cast<uint32_t>(row * spec.n + col) * 4,
+                         pack_sample(re, im));
+        }
+      }
+      channels.push_back(scaled);
+    }
+
+    // Interferer channels, fixed over the PRB
+    std::vector<Interferer> interferers;
+    for (const double gain : gains) {
+      const CMat column = draw_channel(single, rng, s2 * gain);
+      Interferer source;
+      for (int row = 0; row < spec.m; ++row) {
+        source.channel.push_back(column[row][0]);
+      }
+      source.qm = 2 * static_cast<int>(rng.range(1, 4));
+
+      // Round a rank-one interferer's channel to integers, so that g g^H is exact and stays
+      // rank one in memory; the clamp keeps every entry of R inside 32 bits
+      if (kind == Covariance::kRankOne) {
+        for (Complex& entry : source.channel) {
+          entry = Complex(std::max(-23000.0, std::min(23000.0, std::floor(entry.real() + 0.5))),
+                          std::max(-23000.0, std::min(23000.0, std::floor(entry.imag() + 0.5))));
+        }
+      }
+      interferers.push_back(source);
+    }
+
+    // Covariance of the PRB
+    CMat r(spec.m, std::vector<Complex>(spec.m, Complex(0.0, 0.0)));
+    auto add_outer = [&r, &spec](const std::vector<Complex>& v, double weight) {
+      for (int row = 0; row < spec.m; ++row) {
+        for (int col = 0; col < spec.m; ++col) {
+          r[row][col] += weight * v[row] * std::conj(v[col]);
+        }
+      }
+    };
+    switch (kind) {
+      case Covariance::kEstimated:
+        for (int sample = 0; sample < kResidualSamples; ++sample) {
+          std::vector<Complex> residual(spec.m);
+          for (const Interferer& source : interferers) {
+            const Complex symbol = draw_point(rng, source.qm, spare_bits);
+            for (int row = 0; row < spec.m; ++row) {
+              residual[row] += source.channel[row] * symbol;
+            }
+          }
+          for (Complex& entry : residual) {
+            entry += cgauss(rng, s2);
+          }
+          add_outer(residual, 1.0 / kResidualSamples);
+        }
+        break;
+      case Covariance::kZero:
+        break;
+      case Covariance::kIndefinite: {
+        const double pattern[3][3] = {{1, 2, 0}, {2, 1, 2}, {0, 2, 1}};
+        for (int row = 0; row < spec.m; ++row) {
+          for (int col = 0; col < spec.m; ++col) {
+            const double unit = row < 3 && col < 3 ? pattern[row][col] : row == col ? 1.0 : 0.0;
+            r[row][col] = Complex(unit * 1048576.0, 0.0);
+          }
+        }
+        break;
+      }
+      case Covariance::kScaledIdentity:
+        for (int row = 0; row < spec.m; ++row) {
+          r[row][row] = std::floor(s2 + 0.5);
+        }
+        break;
+      default:
+        for (const Interferer& source : interferers) {
+          add_outer(source.channel, 1.0);
+        }
+        if (kind != Covariance::kRankOne) {
+          for (int row = 0; row < spec.m; ++row) {
+            r[row][row] += s2;
+          }
+        }
+        break;
+    }
+    if (kind == Covariance::kNegativeDiagonal) {
+      const int row = static_cast<int>(rng.below(spec.m));
+      r[row][row] = -r[row][row];
+    } else if (kind == Covariance::kNonPositiveDiagonal) {
+      for (int row = 0; row < spec.m; ++row) {
+        r[row][row] = rng.chance(0.3) ? 0.0 : -r[row][row];
+      }
+    }
+    write_covariance(memory, spec.noise_base + p * spec.noise_prb_stride, r,
+                     spec.diagonal_imag_junk, rng);
+
+    // Data symbols with interference and noise
+    for (int sym = 0; sym < spec.s; ++sym) {
+      const CMat& hs = channels[(spec.two_occ && sym >= spec.split) ? 1 : 0];
+      const uint32_t iq_addr =
+          spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
+      for (int re = 0; re < kRePerPrb; ++re) {
+        std::vector<Complex> x(spec.n);
+        for (int k = 0; k < spec.n; ++k) {
+          const size_t base =
+              ((((static_cast<size_t>(prb - spec.prb_start) * spec.s + sym) * kRePerPrb + re) *
+                    spec.n +
+                k) *
+               spec.qm);
+          x[k] = draw_point(rng, spec.qm, &truth.bits[base]);
+        }
+        std::vector<Complex> received(spec.m);
+        for (const Interferer& source : interferers) {
+          const Complex symbol = draw_point(rng, source.qm, spare_bits);
+          for (int row = 0; row < spec.m; ++row) {
+            received[row] += source.channel[row] * symbol;
+          }
+        }
+        for (int row = 0; row < pitch; ++row) {
+          const uint32_t addr = iq_addr + static_cast<uint32_t>(re * pitch + row) * 4;
+          if (row >= spec.m) {
+            memory.write32(addr, rng.u32());
+            continue;
+          }
+          Complex y = received[row] + cgauss(rng, noise_in_y);
+          for (int k = 0; k < spec.n; ++k) {
+            y += hs[row][k] * x[k];
+          }
+          memory.write32(addr, pack_sample(sat16(y.real()), sat16(y.imag())));
+        }
+      }
+    }
+  }
+  return truth;
+}
+
 }  // namespace
 
 std::string JobSpec::describe() const {
-  return fmt("tag %u %dx%d qm %d S %d occ %d split %d prb %d+%d", tag, m, n, qm, s,
-             two_occ ? 2 : 1, split, prb_start, prb_count);
+  return fmt("tag %u %dx%d qm %d S %d occ %d split %d prb %d+%d%s", tag, m, n, qm, s,
+             two_occ ? 2 : 1, split, prb_start, prb_count, irc ? " IRC" : "");
 }
 
 int iq_pitch(int m) {
@@ -161,12 +407,18 @@ int iq_pitch(int m) {
 
 int llr_block_bytes(const JobSpec& spec) { return kRePerPrb * spec.n * spec.qm; }
 
+int covariance_bytes(int m) { return 4 * m * (m + 1); }
+
+uint32_t covariance_offset(int row, int col) {
+  return static_cast<uint32_t>(row * (row + 1) / 2 + col) * 8;
+}
+
 void encode(const JobSpec& spec, uint32_t words[kDescWords]) {
   words[0] = spec.tag | (spec.irq ? 1u << 16 : 0u);
   words[1] = (static_cast<uint32_t>(spec.m) & 0xF) | ((static_cast<uint32_t>(spec.n) & 0xF) << 4) |
              ((static_cast<uint32_t>(spec.qm) & 0xF) << 8) |
              ((static_cast<uint32_t>(spec.s) & 0xF) << 12) | (spec.two_occ ? 1u << 16 : 0u) |
-             ((static_cast<uint32_t>(spec.split) & 0xF) << 20);
+             (spec.irc ? 1u << 17 : 0u) | ((static_cast<uint32_t>(spec.split) & 0xF) << 20);
   words[2] = (static_cast<uint32_t>(spec.prb_start) & 0x1FF) |
              ((static_cast<uint32_t>(spec.prb_count) & 0x1FF) << 16);
   words[3] = spec.h_base;
@@ -199,6 +451,7 @@ JobSpec decode_words(const uint32_t words[kDescWords]) {
   spec.qm = static_cast<int>((words[1] >> 8) & 0xF);
   spec.s = static_cast<int>((words[1] >> 12) & 0xF);
   spec.two_occ = ((words[1] >> 16) & 1) != 0;
+  spec.irc = ((words[1] >> 17) & 1) != 0;
   spec.split = static_cast<int>((words[1] >> 20) & 0xF);
   spec.prb_start = static_cast<int>(words[2] & 0x1FF);
   spec.prb_count = static_cast<int>((words[2] >> 16) & 0x1FF);
@@ -232,9 +485,15 @@ void place(JobSpec& spec, uint32_t window, Rng& rng, LlrLayout llr_layout) {
   }
   spec.h_base = window + kSubH + page_offset;
 
-  // Noise
-  spec.noise_prb_stride = 4 * static_cast<uint32_t>(rng.range(1, 8));
-  spec.noise_base = window + kSubNoise + 4 * static_cast<uint32_t>(rng.below(1024));
+  // Noise, or covariance items in whole beats
+  const uint32_t cov_item = round_up(static_cast<uint32_t>(covariance_bytes(spec.m)), 32);
+  if (spec.irc) {
+    spec.noise_prb_stride = cov_item + 32 * static_cast<uint32_t>(rng.below(3));
+    spec.noise_base = window + kSubNoise + 32 * static_cast<uint32_t>(rng.below(1024));
+  } else {
+    spec.noise_prb_stride = 4 * static_cast<uint32_t>(rng.range(1, 8));
+    spec.noise_base = window + kSubNoise + 4 * static_cast<uint32_t>(rng.below(1024));
+  }
 
   // IQ, PRB-major or symbol-major
   const uint32_t iq_item = round_up(static_cast<uint32_t>(kRePerPrb * iq_pitch(spec.m) * 4), 32);
@@ -283,7 +542,9 @@ void place(JobSpec& spec, uint32_t window, Rng& rng, LlrLayout llr_layout) {
                           last_prb * spec.iq_prb_stride + iq_item;
   const uint32_t llr_end = spec.llr_base - window + last_sym * spec.llr_sym_stride +
                            last_prb * spec.llr_prb_stride + block;
-  if (h_end > kSubNoise || iq_end > kSubLlr || llr_end > kSubSinr ||
+  const uint32_t noise_end =
+      spec.noise_base - window + last_prb * spec.noise_prb_stride + (spec.irc ? cov_item : 4);
+  if (h_end > kSubNoise || noise_end > kSubIq || iq_end > kSubLlr || llr_end > kSubSinr ||
       window % kWindowBytes != 0) {
     throw std::logic_error("job layout does not fit its window");
   }
@@ -303,6 +564,18 @@ void random_shape(JobSpec& spec, Rng& rng, const std::vector<std::pair<int, int>
   spec.level_shift = static_cast<int>(rng.below(4));
 }
 
+void random_irc(JobSpec& spec, Rng& rng) {
+  spec.irc = true;
+  const double draw = rng.uniform();
+  spec.covariance = draw < 0.45   ? Covariance::kExact
+                    : draw < 0.85 ? Covariance::kEstimated
+                                  : Covariance::kMixed;
+  spec.interferers = rng.chance(0.5) ? 0 : static_cast<int>(rng.range(1, 4));
+  spec.diagonal_imag_junk = rng.chance(0.3);
+  static const std::vector<double> gains = {0.0, 0.0, -24.0, -12.0, -6.0, 3.0};
+  spec.occasion1_gain_db = rng.pick(gains);
+}
+
 void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t)>& visit) {
   const int occasions = spec.two_occ ? 2 : 1;
   const uint32_t h_bytes = static_cast<uint32_t>(spec.m * spec.n * 4);
@@ -316,7 +589,15 @@ void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t
         visit(0, h_addr + offset);
       }
     }
-    visit(0, spec.noise_base + p * spec.noise_prb_stride);
+    const uint32_t noise_addr = spec.noise_base + p * spec.noise_prb_stride;
+    if (spec.irc) {
+      for (uint32_t offset = 0; offset < static_cast<uint32_t>(covariance_bytes(spec.m));
+           offset += 32) {
+        visit(0, noise_addr + offset);
+      }
+    } else {
+      visit(0, noise_addr);
+    }
     for (int sym = 0; sym < spec.s; ++sym) {
       const uint32_t iq_addr =
           spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
@@ -328,6 +609,9 @@ void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t
 }
 
 JobTruth estimate(Memory& memory, const JobSpec& spec, Rng& rng) {
+  if (spec.irc) {
+    return estimate_irc(memory, spec, rng);
+  }
   JobTruth truth;
   const int occasions = spec.two_occ ? 2 : 1;
   const int pitch = iq_pitch(spec.m);
@@ -458,6 +742,24 @@ DecodeSummary decode(const Memory& memory, const JobSpec& spec, const JobTruth& 
   }
   summary.mean_report_db = summary.reports > 0 ? report_db_sum / summary.reports : 0.0;
   return summary;
+}
+
+}  // namespace tb
+
+namespace tb {
+
+void write_identity_covariance(Memory& memory, const JobSpec& irc, const JobSpec& mmse) {
+  for (int prb = irc.prb_start; prb < irc.prb_start + irc.prb_count; ++prb) {
+    const uint32_t p = static_cast<uint32_t>(prb);
+    const uint32_t s2 = memory.read32(mmse.noise_base + p * mmse.noise_prb_stride);
+    const uint32_t addr = irc.noise_base + p * irc.noise_prb_stride;
+    for (int row = 0; row < irc.m; ++row) {
+      for (int col = 0; col <= row; ++col) {
+        memory.write32(addr + covariance_offset(row, col), row == col ? s2 : 0);
+        memory.write32(addr + covariance_offset(row, col) + 4, 0);
+      }
+    }
+  }
 }
 
 }  // namespace tb

@@ -25,6 +25,19 @@ enum class Channel {
   kZeroH,
 };
 
+// Noise and interference covariance of an IRC job
+enum class Covariance {
+  kExact,
+  kEstimated,
+  kZero,
+  kRankOne,
+  kIndefinite,
+  kNegativeDiagonal,
+  kNonPositiveDiagonal,
+  kScaledIdentity,
+  kMixed,
+};
+
 struct JobSpec {
   uint16_t tag = 0;
   bool irq = false;
@@ -42,6 +55,15 @@ struct JobSpec {
   double snr_db = 20.0;
   int level_shift = 0;
   bool zero_noise = false;
+
+  // Interference-rejection combining; interferers of 0 draws 1 to 4 per PRB
+  bool irc = false;
+  Covariance covariance = Covariance::kExact;
+  int interferers = 0;
+  double inr_low_db = -10.0;
+  double inr_high_db = 30.0;
+  double occasion1_gain_db = 0.0;
+  bool diagonal_imag_junk = false;
 
   // Layout
   uint32_t h_base = 0;
@@ -73,6 +95,10 @@ JobSpec decode_words(const uint32_t words[kDescWords]);
 int iq_pitch(int m);
 int llr_block_bytes(const JobSpec& spec);
 
+// Covariance item of an IRC job: entry (m, n), n <= m, real then imaginary word
+int covariance_bytes(int m);
+uint32_t covariance_offset(int row, int col);
+
 // Layout choices for place()
 enum class LlrLayout { kRandom, kPackedSymbolMajor, kPackedPrbMajor, kGaps };
 
@@ -82,16 +108,23 @@ void place(JobSpec& spec, uint32_t window, Rng& rng, LlrLayout llr_layout = LlrL
 // Draw a random valid shape
 void random_shape(JobSpec& spec, Rng& rng, const std::vector<std::pair<int, int>>& shapes);
 
+// Make a job IRC with a random covariance of interference channels
+void random_irc(JobSpec& spec, Rng& rng);
+
 // Every beat a valid job may read, with the ARID of its stream
 void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t)>& visit);
 
 // What the estimator sent, for the decoder
 struct JobTruth {
   std::vector<uint8_t> bits;
+  std::vector<Covariance> covariance;
 };
 
-// Writes H, noise and IQ of a job from a random channel
+// Writes H, noise (or covariance) and IQ of a job from a random channel
 JobTruth estimate(Memory& memory, const JobSpec& spec, Rng& rng);
+
+// Writes R = s2 I for every PRB of an IRC job, s2 taken from the noise words of an MMSE job
+void write_identity_covariance(Memory& memory, const JobSpec& irc, const JobSpec& mmse);
 
 struct DecodeSummary {
   uint64_t bits = 0;

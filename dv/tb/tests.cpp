@@ -813,7 +813,7 @@ TB_TEST(invalid_each_rule, 4000000) {
     if (index == 0) {
       env.log.info("first valid job has every reserved bit set");
       valid.word_or[0] = 0xFFFE0000;
-      valid.word_or[1] = 0xFF0E0000;
+      valid.word_or[1] = 0xFF0C0000;
       valid.word_or[2] = 0xFE00FE00;
     }
     while (env.pending() >= kQueueEntries - 2) {

@@ -1,5 +1,6 @@
 // Top-level tests of corner channels, errors in a slot job and random job mixes
 
+#include <algorithm>
 #include <map>
 #include <memory>
 
@@ -270,6 +271,9 @@ ErrorRange random_read_error(Env& env, const JobSpec& spec) {
     }
     case 1:
       addr = spec.noise_base + prb * spec.noise_prb_stride;
+      if (spec.irc) {
+        addr += 32 * static_cast<uint32_t>(env.rng.below((covariance_bytes(spec.m) + 31) / 32));
+      }
       break;
     default: {
       const uint32_t sym = static_cast<uint32_t>(env.rng.below(spec.s));
@@ -387,9 +391,19 @@ void check_kill_window(Env& env, const KillWindow& window, bool soft_reset) {
   env.log.info(fmt("kill: %d started jobs escaped it, %d queued jobs met it", escaped, caught));
 }
 
-}  // namespace
+// Turn a drawn job into an IRC job with a share of the mix
+void draw_kind(Env& env, JobSpec& spec, double irc_share) {
+  if (irc_share <= 0.0 || !env.rng.chance(irc_share)) {
+    return;
+  }
+  random_irc(spec, env.rng);
+  spec.zero_noise = false;
+  if (spec.occasion1_gain_db > 0.0) {
+    spec.level_shift = std::max(spec.level_shift, 1);
+  }
+}
 
-TB_TEST(mix_random_recovery, 20000000) {
+void random_recovery(Env& env, double irc_share) {
   env.write(kRegCtrl, kCtrlEnable);
 
   // Draw and place the mix
@@ -400,6 +414,7 @@ TB_TEST(mix_random_recovery, 20000000) {
     spec.m = static_cast<int>(env.rng.range(1, 8));
     spec.n = static_cast<int>(env.rng.range(1, spec.m));
     draw_mix_job(env, spec);
+    draw_kind(env, spec, irc_share);
     place(spec, env.next_window(), env.rng);
     specs.push_back(spec);
   }
@@ -499,8 +514,15 @@ TB_TEST(mix_random_recovery, 20000000) {
   last.m = static_cast<int>(env.rng.range(1, 8));
   last.n = static_cast<int>(env.rng.range(1, last.m));
   draw_mix_job(env, last);
+  draw_kind(env, last, irc_share);
   run_job_list(env, {last}, "job after the upset");
 }
+
+}  // namespace
+
+TB_TEST(mix_random_recovery, 20000000) { random_recovery(env, 0.0); }
+
+TB_TEST(mix_random_recovery_irc, 20000000) { random_recovery(env, 0.6); }
 
 // One short job of every shape, back to back
 

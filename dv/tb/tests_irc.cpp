@@ -1,0 +1,769 @@
+// Top-level tests of interference-rejection combining
+
+#include <algorithm>
+#include <cmath>
+#include <map>
+#include <memory>
+
+#include "scenario.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kTimeout = kScenarioJobTimeout;
+constexpr uint32_t kWindowMask = 0xFF000000u;
+
+int random_qm(Env& env) { return 2 * static_cast<int>(env.rng.range(1, 4)); }
+
+int random_start(Env& env, int count) {
+  return static_cast<int>(env.rng.below(static_cast<uint64_t>(kNumPrb - count + 1)));
+}
+
+JobSpec irc_shape(int m, int n, int qm, int s, int prb_start, int prb_count, int split = 0) {
+  JobSpec spec = job_shape(m, n, qm, s, prb_start, prb_count, split);
+  spec.irc = true;
+  return spec;
+}
+
+// Place, add and push one job, keeping a free entry for the next
+int push_job(Env& env, JobSpec spec) {
+  if (spec.h_base == 0) {
+    place(spec, env.next_window(), env.rng);
+  }
+  while (env.pending() >= kQueueEntries - 1) {
+    env.poll();
+  }
+  const int job = env.add_job(spec);
+  env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
+  env.push(job);
+  return job;
+}
+
+// PRBs of a job that the model whitened by the diagonal and that floored a pivot
+struct IrcCounts {
+  int diagonal = 0;
+  int floored = 0;
+};
+
+IrcCounts model_counts(const Job& job) {
+  return IrcCounts{job.expected.irc_diag_count, job.expected.irc_floored_count};
+}
+
+// Check the model's record word 6 against what the covariance of each PRB implies.
+// Exact and estimated covariances may floor a pivot or not, so they only widen the range.
+void expect_counts(Env& env, int index) {
+  const Job& job = env.jobs[index];
+  const int m = job.spec.m;
+  int diagonal = 0;
+  int floored_low = 0;
+  int floored_high = 0;
+  for (const Covariance kind : job.truth.covariance) {
+    switch (kind) {
+      case Covariance::kIndefinite:
+      case Covariance::kNegativeDiagonal:
+        diagonal += m >= 2 ? 1 : 0;
+        break;
+      case Covariance::kRankOne:
+        floored_low += m >= 2 ? 1 : 0;
+        floored_high += 1;
+        break;
+      case Covariance::kExact:
+      case Covariance::kEstimated:
+        floored_high += 1;
+        break;
+      default:
+        break;
+    }
+  }
+  const IrcCounts counts = model_counts(job);
+  if (counts.diagonal != diagonal || counts.floored < floored_low ||
+      counts.floored > floored_high) {
+    env.log.error(fmt("the model counts %d diagonal and %d floored PRBs in %s, expected %d and "
+                      "%d to %d",
+                      counts.diagonal, counts.floored, job.spec.describe().c_str(), diagonal,
+                      floored_low, floored_high));
+  } else {
+    env.log.info(fmt("model record word 6 of %s: %d floored, %d diagonal",
+                     job.spec.describe().c_str(), counts.floored, counts.diagonal));
+  }
+}
+
+// Four jobs of one shape: both occasion counts, every modulation, exact and
+// estimated covariances, and occasions with widely different channel norms
+std::vector<JobSpec> shape_jobs(Env& env, int m, int n) {
+  struct Variant {
+    int qm;
+    bool two_occ;
+    Covariance covariance;
+    double occasion1_gain_db;
+    bool junk;
+  };
+  const Variant variants[] = {
+      {2, false, Covariance::kExact, 0.0, false},
+      {4, true, Covariance::kEstimated, -24.0, false},
+      {6, false, Covariance::kEstimated, 0.0, true},
+      {8, true, Covariance::kExact, 3.0, false},
+  };
+  std::vector<JobSpec> specs;
+  for (const Variant& variant : variants) {
+    const int s = variant.two_occ ? static_cast<int>(env.rng.range(2, 14))
+                                  : static_cast<int>(env.rng.range(1, 14));
+    const int split = variant.two_occ ? static_cast<int>(env.rng.range(1, s - 1)) : 0;
+    const int count = static_cast<int>(env.rng.range(2, 4));
+    JobSpec spec = irc_shape(m, n, variant.qm, s, random_start(env, count), count, split);
+    spec.covariance = variant.covariance;
+    spec.occasion1_gain_db = variant.occasion1_gain_db;
+    spec.diagonal_imag_junk = variant.junk;
+    spec.interferers = env.rng.chance(0.5) ? 0 : static_cast<int>(env.rng.range(1, 4));
+    spec.snr_db = static_cast<double>(variant.qm == 8 ? env.rng.range(20, 30)
+                                                      : env.rng.range(0, 30));
+    spec.level_shift = variant.occasion1_gain_db > 0.0 ? 1 : static_cast<int>(env.rng.below(3));
+    spec.channel = env.rng.chance(0.3) ? Channel::kCorrelated : Channel::kRayleigh;
+    specs.push_back(spec);
+  }
+  return specs;
+}
+
+void run_shape(Env& env, int m, int n) {
+  env.log.info(fmt("IRC %dx%d: one and two occasions, QPSK to 256-QAM", m, n));
+  run_job_list(env, shape_jobs(env, m, n), fmt("IRC %dx%d jobs", m, n));
+}
+
+}  // namespace
+
+// IRC jobs of each shape, bit-exact against the model
+
+TB_TEST(irc_shape_1x1, 4000000) { run_shape(env, 1, 1); }
+
+TB_TEST(irc_shape_2x2, 4000000) { run_shape(env, 2, 2); }
+
+TB_TEST(irc_shape_3x3, 4000000) { run_shape(env, 3, 3); }
+
+TB_TEST(irc_shape_4x2, 4000000) { run_shape(env, 4, 2); }
+
+TB_TEST(irc_shape_4x4, 4000000) { run_shape(env, 4, 4); }
+
+TB_TEST(irc_shape_8x4, 4000000) { run_shape(env, 8, 4); }
+
+TB_TEST(irc_shape_8x8, 4000000) { run_shape(env, 8, 8); }
+
+// Random back-to-back mix of MMSE and IRC jobs
+
+namespace {
+
+void draw_job(Env& env, JobSpec& spec, bool irc) {
+  spec.qm = random_qm(env);
+  spec.s = static_cast<int>(env.rng.range(1, 14));
+  spec.two_occ = spec.s > 1 && env.rng.chance(0.5);
+  spec.split = spec.two_occ ? static_cast<int>(env.rng.range(1, spec.s - 1)) : 0;
+  const double size = env.rng.uniform();
+  spec.prb_count = static_cast<int>(size < 0.7 ? env.rng.range(1, 5) : env.rng.range(6, 16));
+  spec.prb_start = random_start(env, spec.prb_count);
+  spec.snr_db = static_cast<double>(env.rng.range(0, 30));
+  spec.level_shift = static_cast<int>(env.rng.below(4));
+  spec.channel = env.rng.chance(0.7) ? Channel::kRayleigh : Channel::kCorrelated;
+  if (irc) {
+    random_irc(spec, env.rng);
+    if (spec.occasion1_gain_db > 0.0) {
+      spec.level_shift = std::max(spec.level_shift, 1);
+    }
+  } else {
+    spec.zero_noise = env.rng.chance(0.1);
+  }
+}
+
+}  // namespace
+
+TB_TEST(mix_irc_random, 20000000) {
+  std::vector<JobSpec> specs;
+  const int squares[4] = {2, 3, 4, 8};
+  for (int count = 0; count < 24; ++count) {
+    JobSpec spec;
+    spec.m = count < 8 ? squares[count % 4] : static_cast<int>(env.rng.range(1, 8));
+    spec.n = count < 8 ? spec.m : static_cast<int>(env.rng.range(1, spec.m));
+    draw_job(env, spec, count < 8 ? count < 4 : env.rng.chance(0.5));
+    specs.push_back(spec);
+  }
+  for (size_t index = specs.size() - 1; index > 0; --index) {
+    std::swap(specs[index], specs[env.rng.below(index + 1)]);
+  }
+  run_job_list(env, specs, "random MMSE and IRC mix");
+}
+
+// Every shape as an IRC job, with MMSE jobs of random shapes in between
+
+TB_TEST(shapes_all_irc, 20000000) {
+  std::vector<JobSpec> specs;
+  for (int m = 1; m <= 8; ++m) {
+    for (int n = 1; n <= m; ++n) {
+      const int symbols = static_cast<int>(env.rng.range(1, 2));
+      const int count = static_cast<int>(env.rng.range(1, 2));
+      const int split = symbols == 2 && env.rng.chance(0.5) ? 1 : 0;
+      JobSpec spec =
+          irc_shape(m, n, random_qm(env), symbols, random_start(env, count), count, split);
+      random_irc(spec, env.rng);
+      spec.snr_db = static_cast<double>(env.rng.range(5, 30));
+      spec.level_shift = 1 + static_cast<int>(env.rng.below(3));
+      specs.push_back(spec);
+      if (env.rng.chance(0.3)) {
+        JobSpec mmse;
+        mmse.m = static_cast<int>(env.rng.range(1, 8));
+        mmse.n = static_cast<int>(env.rng.range(1, mmse.m));
+        draw_job(env, mmse, false);
+        mmse.prb_count = 1;
+        mmse.prb_start = random_start(env, 1);
+        mmse.s = static_cast<int>(env.rng.range(1, 2));
+        mmse.two_occ = false;
+        mmse.split = 0;
+        specs.push_back(mmse);
+      }
+    }
+  }
+  env.log.info(fmt("%zu jobs, every shape as IRC", specs.size()));
+  run_job_list(env, specs, "every IRC shape");
+}
+
+// IRC slot job under the acceptance profile
+
+TB_TEST(perf_slot_irc, 1000000) {
+  env.axi.profile = acceptance_profile();
+  JobSpec spec = irc_shape(8, 8, 8, 12, 0, kNumPrb, 6);
+  spec.snr_db = 25;
+  spec.covariance = Covariance::kEstimated;
+  env.log.info("IRC slot job: 273 PRBs, 8x8, 256-QAM, S = 12, two occasions");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
+  run_job_list(env, {spec}, "IRC slot job");
+  const uint32_t job_cycles = env.jobs.back().record[5];
+  const uint32_t perf_cycles = env.read(kRegPerfCycles);
+  const uint32_t qr = env.read(kRegPerfQrBusy);
+  const uint32_t eq = env.read(kRegPerfEqBusy);
+  const double qr_share = job_cycles ? 100.0 * qr / job_cycles : 0.0;
+  const double eq_share = job_cycles ? 100.0 * eq / job_cycles : 0.0;
+  env.log.info(fmt("perf: job cycles %u (limit 184000), PERF_CYCLES %u", job_cycles, perf_cycles));
+  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), limit 85%%", qr,
+                   qr_share, eq, eq_share));
+  if (job_cycles == 0 || job_cycles > 184000) {
+    env.log.error(fmt("IRC slot job took %u cycles, limit 184000", job_cycles));
+  }
+  if (qr_share < 85.0 || eq_share < 85.0) {
+    env.log.error(fmt("busy below 85%%: QR %.1f%%, EQ %.1f%%", qr_share, eq_share));
+  }
+}
+
+// Corner covariances, each job followed by an ordinary IRC job of its shape
+
+namespace {
+
+void run_corner(Env& env, Covariance covariance, const std::vector<std::pair<int, int>>& shapes,
+                const std::string& what) {
+  env.write(kRegCtrl, kCtrlEnable);
+  std::vector<int> corners;
+  for (const auto& dims : shapes) {
+    const int s = static_cast<int>(env.rng.range(1, 14));
+    const int split = s > 1 && env.rng.chance(0.5) ? static_cast<int>(env.rng.range(1, s - 1)) : 0;
+    const int count = static_cast<int>(env.rng.range(1, 3));
+    JobSpec spec =
+        irc_shape(dims.first, dims.second, random_qm(env), s, random_start(env, count), count,
+                  split);
+    spec.covariance = covariance;
+    spec.snr_db = static_cast<double>(env.rng.range(10, 30));
+    spec.level_shift = static_cast<int>(env.rng.below(4));
+    spec.diagonal_imag_junk = env.rng.chance(0.5);
+    corners.push_back(push_job(env, spec));
+
+    JobSpec normal = spec;
+    normal.covariance = Covariance::kExact;
+    normal.diagonal_imag_junk = false;
+    normal.prb_count = 2;
+    normal.prb_start = random_start(env, 2);
+    push_job(env, normal);
+  }
+  for (const int job : corners) {
+    expect_counts(env, job);
+  }
+  env.wait_all(kTimeout * shapes.size() * 2, what);
+  env.report_decode();
+}
+
+}  // namespace
+
+TB_TEST(corner_irc_zero, 4000000) {
+  run_corner(env, Covariance::kZero, {{1, 1}, {2, 2}, {4, 2}, {8, 8}, {5, 3}}, "zero covariance");
+}
+
+TB_TEST(corner_irc_rank_one, 4000000) {
+  run_corner(env, Covariance::kRankOne, {{2, 1}, {2, 2}, {4, 2}, {8, 4}, {8, 8}, {3, 3}},
+             "rank-one covariance");
+}
+
+TB_TEST(corner_irc_indefinite, 4000000) {
+  env.log.info("M = N = 3, R = 2^20 [[1,2,0],[2,1,2],[0,2,1]], then the pattern at other shapes");
+  run_corner(env, Covariance::kIndefinite, {{3, 3}, {3, 3}, {3, 1}, {2, 2}, {8, 8}, {4, 3}},
+             "indefinite covariance");
+}
+
+TB_TEST(corner_irc_negative_diagonal, 4000000) {
+  run_corner(env, Covariance::kNegativeDiagonal, {{2, 2}, {3, 3}, {4, 2}, {8, 8}, {1, 1}},
+             "one negative diagonal entry");
+  run_corner(env, Covariance::kNonPositiveDiagonal, {{2, 1}, {4, 4}, {8, 5}},
+             "no positive diagonal entry");
+}
+
+// PRBs of every covariance kind inside one job, for the counts of record word 6
+TB_TEST(irc_record_counts, 4000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  std::vector<int> jobs;
+  for (const auto& dims : std::vector<std::pair<int, int>>{{8, 8}, {4, 2}, {3, 3}, {2, 1}}) {
+    const int count = static_cast<int>(env.rng.range(10, 16));
+    JobSpec spec = irc_shape(dims.first, dims.second, random_qm(env), 2, random_start(env, count),
+                             count, 1);
+    spec.covariance = Covariance::kMixed;
+    spec.snr_db = 20;
+    jobs.push_back(push_job(env, spec));
+  }
+  for (const int job : jobs) {
+    expect_counts(env, job);
+  }
+  env.wait_all(kTimeout * jobs.size(), "jobs with mixed covariances");
+}
+
+// M = 1 with every covariance kind
+
+TB_TEST(corner_irc_one_antenna, 4000000) {
+  const std::vector<Covariance> kinds = {Covariance::kExact, Covariance::kEstimated,
+                                         Covariance::kZero, Covariance::kNegativeDiagonal,
+                                         Covariance::kScaledIdentity, Covariance::kMixed};
+  std::vector<JobSpec> specs;
+  for (const Covariance kind : kinds) {
+    const int count = static_cast<int>(env.rng.range(1, 6));
+    JobSpec spec = irc_shape(1, 1, random_qm(env), static_cast<int>(env.rng.range(2, 14)),
+                             random_start(env, count), count);
+    spec.covariance = kind;
+    spec.snr_db = static_cast<double>(env.rng.range(0, 30));
+    spec.level_shift = static_cast<int>(env.rng.below(4));
+    spec.diagonal_imag_junk = env.rng.chance(0.5);
+    specs.push_back(spec);
+  }
+  run_job_list(env, specs, "one-antenna IRC jobs");
+}
+
+// N = M, where whitening leaves no spare dimension, under strong interference
+
+TB_TEST(corner_irc_square, 8000000) {
+  std::vector<JobSpec> specs;
+  for (int m = 1; m <= 8; ++m) {
+    const int s = static_cast<int>(env.rng.range(2, 12));
+    JobSpec spec = irc_shape(m, m, random_qm(env), s, random_start(env, 3), 3,
+                             static_cast<int>(env.rng.range(1, s - 1)));
+    spec.covariance = env.rng.chance(0.5) ? Covariance::kExact : Covariance::kEstimated;
+    spec.interferers = static_cast<int>(env.rng.range(1, 4));
+    spec.inr_low_db = 20.0;
+    spec.snr_db = static_cast<double>(env.rng.range(15, 30));
+    spec.level_shift = static_cast<int>(env.rng.below(3));
+    specs.push_back(spec);
+  }
+  run_job_list(env, specs, "square IRC jobs");
+}
+
+// One-PRB jobs followed by a job of the other kind with another layer count
+
+TB_TEST(b2b_irc_one_prb_layer_change, 4000000) {
+  struct Step {
+    int m;
+    int n;
+    bool irc;
+  };
+  const std::vector<Step> steps = {{8, 8, true}, {8, 3, false}, {4, 4, false}, {4, 1, true},
+                                   {3, 3, true}, {3, 2, false}, {2, 1, false}, {2, 2, true},
+                                   {8, 1, true}, {8, 6, false}, {1, 1, false}, {1, 1, true},
+                                   {7, 5, true}, {7, 7, false}};
+  std::vector<JobSpec> specs;
+  for (const Step& step : steps) {
+    const int s = env.rng.chance(0.5) ? 1 : static_cast<int>(env.rng.range(2, 14));
+    const int split = s > 1 && env.rng.chance(0.5) ? static_cast<int>(env.rng.range(1, s - 1)) : 0;
+    JobSpec spec = job_shape(step.m, step.n, random_qm(env), s, random_start(env, 1), 1, split);
+    if (step.irc) {
+      random_irc(spec, env.rng);
+      spec.occasion1_gain_db = 0.0;
+    }
+    spec.snr_db = static_cast<double>(env.rng.range(10, 30));
+    specs.push_back(spec);
+  }
+  run_job_list(env, specs, "one-PRB jobs changing kind and layer count");
+}
+
+// R = s2 I against the MMSE job with noise s2 on the same channel and samples
+
+namespace {
+
+// Equalized symbols of every RE of a job, layer by layer, through the model
+std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
+  const JobSpec& spec = env.jobs[index].spec;
+  std::vector<oyx::Cplx> symbols;
+  const int occasions = spec.two_occ ? 2 : 1;
+  const int pitch = iq_pitch(spec.m);
+  for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
+    const uint32_t p = static_cast<uint32_t>(prb);
+    std::vector<std::vector<oyx::LayerOut>> filters;
+    std::vector<oyx::Mat> channels;
+    for (int occ = 0; occ < occasions; ++occ) {
+      const uint32_t h_addr =
+          spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
+      oyx::Mat h(spec.m, std::vector<oyx::Cplx>(spec.n));
+      for (int row = 0; row < spec.m; ++row) {
+        for (int col = 0; col < spec.n; ++col) {
+          const uint32_t word = env.memory.read32(h_addr + static_cast<uint32_t>(row * spec.n + col) * 4);
+          h[row][col] = oyx::Cplx{static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16)};
+        }
+      }
+      channels.push_back(h);
+    }
+    const uint32_t noise_addr = spec.noise_base + p * spec.noise_prb_stride;
+    if (spec.irc) {
+      oyx::Mat r(spec.m, std::vector<oyx::Cplx>(spec.m, oyx::Cplx{0, 0}));
+      for (int row = 0; row < spec.m; ++row) {
+        for (int col = 0; col <= row; ++col) {
+          const uint32_t at = noise_addr + covariance_offset(row, col);
+          r[row][col] = oyx::Cplx{static_cast<int32_t>(env.memory.read32(at)),
+                                  static_cast<int32_t>(env.memory.read32(at + 4))};
+        }
+      }
+      const oyx::FactorOut factor = oyx::wht_factor(spec.m, r);
+      for (const oyx::Mat& h : channels) {
+        filters.push_back(oyx::run_irc_task(spec.m, spec.n, spec.qm, factor, h).layers);
+      }
+    } else {
+      const uint32_t s2 = env.memory.read32(noise_addr);
+      for (const oyx::Mat& h : channels) {
+        filters.push_back(oyx::run_task(spec.m, spec.n, spec.qm, h, s2).layers);
+      }
+    }
+    for (int sym = 0; sym < spec.s; ++sym) {
+      const auto& layers = filters[(spec.two_occ && sym >= spec.split) ? 1 : 0];
+      const uint32_t iq_addr =
+          spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
+      for (int re = 0; re < kRePerPrb; ++re) {
+        std::vector<oyx::Cplx> y(spec.m);
+        for (int row = 0; row < spec.m; ++row) {
+          const uint32_t word = env.memory.read32(iq_addr + static_cast<uint32_t>(re * pitch + row) * 4);
+          y[row] = oyx::Cplx{static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16)};
+        }
+        for (int layer = 0; layer < spec.n; ++layer) {
+          symbols.push_back(oyx::equalize(spec.m, layers[layer], y));
+        }
+      }
+    }
+  }
+  return symbols;
+}
+
+}  // namespace
+
+TB_TEST(corner_irc_identity_vs_mmse, 4000000) {
+  env.write(kRegCtrl, kCtrlEnable);
+  const std::vector<std::pair<int, int>> shapes = {{1, 1}, {2, 2}, {4, 2}, {3, 3}, {8, 4}, {8, 8}};
+  for (const auto& dims : shapes) {
+    const int count = static_cast<int>(env.rng.range(2, 4));
+    const int s = static_cast<int>(env.rng.range(2, 14));
+    JobSpec mmse = job_shape(dims.first, dims.second, random_qm(env), s, random_start(env, count),
+                             count, static_cast<int>(env.rng.range(1, s - 1)));
+    mmse.snr_db = static_cast<double>(env.rng.range(5, 30));
+    place(mmse, env.next_window(), env.rng);
+    const int first = env.add_job(mmse);
+    const JobSpec placed = env.jobs[first].spec;
+
+    // The IRC job reads the same H and samples and has its own covariance and outputs
+    JobSpec irc = placed;
+    irc.tag = 0;
+    irc.irc = true;
+    place(irc, env.next_window(), env.rng);
+    irc.h_base = placed.h_base;
+    irc.h_prb_stride = placed.h_prb_stride;
+    irc.h_occ_stride = placed.h_occ_stride;
+    irc.iq_base = placed.iq_base;
+    irc.iq_sym_stride = placed.iq_sym_stride;
+    irc.iq_prb_stride = placed.iq_prb_stride;
+    write_identity_covariance(env.memory, irc, placed);
+    const int second = env.add_job(irc, false);
+    env.jobs[second].truth = env.jobs[first].truth;
+
+    // Compare the equalized symbols of the two jobs through the model
+    const std::vector<oyx::Cplx> reference = model_symbols(env, first);
+    const std::vector<oyx::Cplx> whitened = model_symbols(env, second);
+    double error = 0.0;
+    double energy = 0.0;
+    for (size_t index = 0; index < reference.size() && index < whitened.size(); ++index) {
+      const double re = static_cast<double>(reference[index].re);
+      const double im = static_cast<double>(reference[index].im);
+      const double dre = static_cast<double>(whitened[index].re) - re;
+      const double dim = static_cast<double>(whitened[index].im) - im;
+      error += dre * dre + dim * dim;
+      energy += re * re + im * im;
+    }
+    const double error_db = energy > 0.0 ? 10.0 * std::log10(std::max(error, 1e-30) / energy)
+                                         : 0.0;
+    env.log.info(fmt("%s: IRC with R = s2 I against MMSE, %zu symbols, error %.1f dB",
+                     placed.describe().c_str(), reference.size(), error_db));
+    if (reference.size() != whitened.size() || reference.empty() || error_db > -40.0) {
+      env.log.error(fmt("%s: equalized symbols of R = s2 I differ from MMSE by %.1f dB, limit "
+                        "-40 dB",
+                        placed.describe().c_str(), error_db));
+    }
+    const IrcCounts counts = model_counts(env.jobs[second]);
+    if (counts.diagonal != 0 || counts.floored != 0) {
+      env.log.error(fmt("the model counts %d floored and %d diagonal PRBs for R = s2 I",
+                        counts.floored, counts.diagonal));
+    }
+
+    // Run both on the block, each bit-exact
+    while (env.pending() >= kQueueEntries - 2) {
+      env.poll();
+    }
+    env.push(first);
+    env.push(second);
+  }
+  env.wait_all(kTimeout * shapes.size() * 2, "MMSE and R = s2 I jobs");
+  env.report_decode();
+}
+
+// Invalid IRC descriptors, each followed by a bit-exact job
+
+TB_TEST(invalid_irc_descriptor, 4000000) {
+  struct Case {
+    const char* rule;
+    void (*apply)(JobSpec&);
+  };
+  const std::vector<Case> cases = {
+      {"NOISE_BASE a multiple of 4 only", [](JobSpec& s) { s.noise_base += 4; }},
+      {"NOISE_BASE a multiple of 16 only", [](JobSpec& s) { s.noise_base += 16; }},
+      {"NOISE_PRB_STRIDE a multiple of 4 only", [](JobSpec& s) { s.noise_prb_stride += 4; }},
+      {"NOISE_PRB_STRIDE a multiple of 8 only", [](JobSpec& s) { s.noise_prb_stride += 40; }},
+      {"both misaligned", [](JobSpec& s) { s.noise_base += 12; s.noise_prb_stride += 20; }},
+  };
+  env.write(kRegCtrl, kCtrlEnable);
+  const uint64_t reads_before = env.axi.stats.read_bursts;
+  for (const Case& rule : cases) {
+    JobSpec spec = irc_shape(4, 2, 4, 3, random_start(env, 3), 3);
+    place(spec, env.next_window(), env.rng);
+    rule.apply(spec);
+    JobSpec mmse = spec;
+    mmse.irc = false;
+    uint32_t words[kDescWords];
+    encode(mmse, words);
+    if (!oyx::check_desc(words)) {
+      env.log.error(fmt("the model rejects the MMSE descriptor with %s", rule.rule));
+    }
+    const int job = env.add_job(spec, false);
+    if (env.jobs[job].valid) {
+      env.log.error(fmt("the model accepts an IRC descriptor with %s", rule.rule));
+    }
+    env.jobs[job].expected_status = oyx::kStatusInvalidDescriptor;
+    env.log.info(fmt("invalid IRC descriptor: %s", rule.rule));
+    env.push(job);
+    env.wait_all(kTimeout, "invalid IRC descriptor");
+    if (env.axi.stats.read_bursts != reads_before) {
+      env.log.error("an invalid IRC descriptor made read traffic");
+    }
+  }
+
+  env.log.info("invalid descriptors between valid IRC and MMSE jobs");
+  for (const Case& rule : cases) {
+    JobSpec bad = irc_shape(8, 4, 6, 2, random_start(env, 2), 2, 1);
+    place(bad, env.next_window(), env.rng);
+    rule.apply(bad);
+    const int job = env.add_job(bad, false);
+    env.jobs[job].expected_status = oyx::kStatusInvalidDescriptor;
+    env.push(job);
+    JobSpec good = irc_shape(8, 4, 6, 4, random_start(env, 3), 3, 2);
+    random_irc(good, env.rng);
+    push_job(env, good);
+    push_job(env, job_shape(2, 2, 4, 3, random_start(env, 2), 2));
+  }
+  env.wait_all(kTimeout * cases.size() * 3, "valid jobs after invalid IRC descriptors");
+}
+
+// AXI errors on the covariance and H reads of an IRC slot job
+
+namespace {
+
+void irc_slot_error(Env& env, bool covariance, uint8_t resp) {
+  auto reads = std::make_shared<std::map<uint32_t, int>>();
+  auto error_cycle = std::make_shared<uint64_t>(0);
+  env.axi.on_read_request = [reads, error_cycle](uint8_t, uint32_t addr, int, uint64_t) {
+    if (*error_cycle == 0) {
+      ++(*reads)[addr & kWindowMask];
+    }
+  };
+  env.write(kRegCtrl, kCtrlEnable);
+
+  JobSpec victim = irc_shape(8, 8, 8, 12, 0, kNumPrb, 6);
+  victim.snr_db = 25;
+  victim.covariance = Covariance::kEstimated;
+  place(victim, env.next_window(), env.rng);
+  const uint32_t middle = kNumPrb / 2 + static_cast<uint32_t>(env.rng.below(20));
+  uint32_t addr = 0;
+  if (covariance) {
+    addr = victim.noise_base + middle * victim.noise_prb_stride +
+           32 * static_cast<uint32_t>(env.rng.below(9));
+  } else {
+    addr = victim.h_base + middle * victim.h_prb_stride +
+           static_cast<uint32_t>(env.rng.below(2)) * victim.h_occ_stride +
+           32 * static_cast<uint32_t>(env.rng.below(8));
+  }
+  env.log.info(fmt("%s on the %s read at 0x%08x, PRB %u", resp == kRespSlverr ? "SLVERR" : "DECERR",
+                   covariance ? "covariance" : "H", addr, middle));
+  env.axi.add_error(ErrorRange{addr, addr, resp, true, false});
+  const int first = env.add_job(victim);
+  env.expect_killed(first, oyx::kStatusAxiReadError);
+  env.push(first);
+
+  JobSpec irc_behind = irc_shape(4, 2, 6, 12, 10, 5, 4);
+  random_irc(irc_behind, env.rng);
+  irc_behind.occasion1_gain_db = -12.0;
+  const std::vector<int> behind = {push_job(env, irc_behind),
+                                   push_job(env, job_shape(2, 2, 4, 14, 200, 4))};
+  wait_for(env, [&env]() { return !env.axi.error_events.empty(); }, 250000, "the error response");
+  *error_cycle = env.cycle();
+  const uint32_t status = env.read(kRegStatus);
+  int behind_reads = 0;
+  for (const int job : behind) {
+    behind_reads += (*reads)[env.jobs[job].spec.h_base & kWindowMask];
+  }
+  env.log.info(fmt("error response at cycle %llu, STATUS 0x%08x, %d read bursts of the jobs "
+                   "behind issued",
+                   static_cast<unsigned long long>(*error_cycle), status, behind_reads));
+  if (status_jobs_active(status) < 3) {
+    env.log.error("the IRC and MMSE jobs were not both started behind the slot job");
+  }
+  env.wait_all(kTimeout * 4, "IRC slot job and the jobs behind");
+  env.axi.clear_errors();
+
+  JobSpec after = irc_shape(8, 8, 6, 12, 130, 3, 6);
+  random_irc(after, env.rng);
+  run_job_list(env, {after, job_shape(8, 8, 6, 12, 130, 3, 6)}, "jobs after the error");
+}
+
+}  // namespace
+
+TB_TEST(err_irc_slot_cov_slverr, 4000000) { irc_slot_error(env, true, kRespSlverr); }
+
+TB_TEST(err_irc_slot_cov_decerr, 4000000) { irc_slot_error(env, true, kRespDecerr); }
+
+TB_TEST(err_irc_slot_h_slverr, 4000000) { irc_slot_error(env, false, kRespSlverr); }
+
+TB_TEST(err_irc_slot_h_decerr, 4000000) { irc_slot_error(env, false, kRespDecerr); }
+
+// ABORT, SOFT_RESET and rst_ni in the middle of an IRC job
+
+namespace {
+
+// Push a long 8x8 two-occasion IRC job and an IRC job behind it, and return
+// once the covariance of PRB `prb` of the first has been requested
+std::vector<int> start_irc_pair(Env& env, int prb) {
+  env.write(kRegCtrl, kCtrlEnable);
+  JobSpec victim = irc_shape(8, 8, 8, 12, 0, 80, 6);
+  victim.covariance = Covariance::kEstimated;
+  victim.occasion1_gain_db = -12.0;
+  place(victim, env.next_window(), env.rng);
+  const int first = env.add_job(victim);
+  const JobSpec placed = env.jobs[first].spec;
+  JobSpec next = irc_shape(4, 4, 4, 6, 100, 12, 3);
+  random_irc(next, env.rng);
+  const int second = add_placed(env, next);
+
+  auto reached = std::make_shared<bool>(false);
+  const uint32_t mark = placed.noise_base + static_cast<uint32_t>(prb) * placed.noise_prb_stride;
+  env.axi.on_read_request = [reached, mark](uint8_t id, uint32_t addr, int len, uint64_t) {
+    if (id == kArIdHn && mark - addr < static_cast<uint32_t>(len + 1) * kBeatBytes) {
+      *reached = true;
+    }
+  };
+  env.push(first);
+  env.push(second);
+  wait_for(env, [reached]() { return *reached; }, kTimeout, fmt("covariance read of PRB %d", prb));
+  env.axi.on_read_request = nullptr;
+  const uint32_t status = env.read(kRegStatus);
+  env.log.info(fmt("covariance of PRB %d requested, STATUS 0x%08x, %llu write beats so far", prb,
+                   status, static_cast<unsigned long long>(env.axi.stats.write_beats)));
+  if (status_jobs_active(status) != 2) {
+    env.log.error("both IRC jobs should be started when the kill comes");
+  }
+  return {first, second};
+}
+
+// Queue an IRC job and an MMSE job while disabled
+std::vector<int> queue_after(Env& env) {
+  env.write(kRegCtrl, 0);
+  JobSpec irc = irc_shape(8, 8, 8, 12, 38, 4, 6);
+  random_irc(irc, env.rng);
+  const std::vector<int> queued = {add_placed(env, irc),
+                                   add_placed(env, job_shape(8, 2, 6, 12, 40, 3, 5))};
+  for (const int job : queued) {
+    env.push(job);
+  }
+  return queued;
+}
+
+}  // namespace
+
+TB_TEST(abort_irc_mid_job, 8000000) {
+  const std::vector<int> started = start_irc_pair(env, 40);
+  env.log.info("disabling, queueing an IRC and an MMSE job, aborting at PRB 40");
+  queue_after(env);
+  env.write(kRegCtrl, kCtrlAbort);
+  for (const int job : started) {
+    env.expect_killed(job, oyx::kStatusAborted);
+  }
+  env.wait_level(2, kTimeout, "aborted IRC jobs");
+  env.pop_record();
+  env.pop_record();
+  env.log.info("enabling; the queued jobs must run bit-exact");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_all(kTimeout * 2, "jobs after the abort");
+  JobSpec last = irc_shape(8, 8, 4, 4, 0, 6, 2);
+  random_irc(last, env.rng);
+  run_job_list(env, {last}, "IRC job after the abort");
+}
+
+TB_TEST(soft_reset_irc_mid_job, 8000000) {
+  const std::vector<int> started = start_irc_pair(env, 24);
+  env.log.info("disabling, queueing an IRC and an MMSE job, soft reset at PRB 24");
+  const std::vector<int> queued = queue_after(env);
+  env.write(kRegCtrl, kCtrlSoftReset);
+  for (const int job : started) {
+    env.expect_killed(job, oyx::kStatusSoftReset);
+  }
+  for (const int job : queued) {
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+  }
+  env.wait_all(kTimeout, "soft reset records");
+  wait_soft_reset_done(env);
+  env.log.info("running the flushed jobs again after the soft reset");
+  std::vector<JobSpec> again;
+  for (const int job : queued) {
+    JobSpec spec = env.jobs[job].spec;
+    spec.tag = 0;
+    again.push_back(spec);
+  }
+  run_job_list(env, again, "jobs after the soft reset");
+}
+
+TB_TEST(reset_irc_mid_job, 8000000) {
+  start_irc_pair(env, 16);
+  env.log.info("rst_ni at PRB 16 of the IRC job");
+  env.set_reset(true);
+  env.run(4);
+  env.set_reset(false);
+  while (env.in_reset()) {
+    env.tick();
+  }
+  env.forget_pending();
+  env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
+  JobSpec irc = irc_shape(8, 8, 8, 12, 14, 4, 6);
+  random_irc(irc, env.rng);
+  run_job_list(env, {irc, job_shape(8, 4, 6, 12, 20, 3, 5)}, "jobs after reset");
+}
+
+}  // namespace tb
