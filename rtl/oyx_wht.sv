@@ -48,214 +48,206 @@ module oyx_wht
     output logic idle_o
 );
 
-  localparam int unsigned StageW = $clog2(WhtStageBeats);
-  localparam int unsigned StageCountW = $clog2(WhtStageBeats + 1);
-  localparam int unsigned AugCreditW = $clog2(HnStageBeats + 1);
-  localparam int unsigned RowDepth = 2 * MaxN;
-  localparam int unsigned RowPtrW = $clog2(RowDepth);
-  localparam int unsigned RowCountW = $clog2(RowDepth + 1);
-  localparam int unsigned DoneDepth = 2;
-  localparam int unsigned WriteCountW = RowPtrW + 2;
+  import oyx_wht_pkg::*;
 
-  // Staging ring
-  logic     [     StageW-1:0] stage_wr_ptr_q;
-  logic     [     StageW-1:0] stage_rd_ptr_q;
-  logic     [StageCountW-1:0] stage_count_q;
-  logic     [ AugCreditW-1:0] aug_credit_q;
-  logic                       stage_rd;
-  logic                       stage_rd_q;
-  rd_beat_t                   stage_rdata;
-  logic     [            5:0] dma_credit_q;
-  logic                       out_valid_q;
-  rd_beat_t                   out_q;
+  localparam int unsigned PtrW = $clog2(WhtStageBeats);
 
-  function automatic logic [StageW-1:0] stage_next(logic [StageW-1:0] ptr);
-    return (32'(ptr) == WhtStageBeats - 1) ? '0 : ptr + 1'b1;
-  endfunction
+  // MAC array and its clients
+  logic     [      MacClients-1:0]                   mac_req_valid;
+  mac_req_t [      MacClients-1:0]                   mac_req;
+  logic     [      MacClients-1:0]                   mac_req_ready;
+  logic                                              mac_rsp_valid;
+  mac_rsp_t                                          mac_rsp;
 
-  oyx_ram_1r1w #(
-      .Depth(WhtStageBeats),
-      .Width($bits(rd_beat_t))
-  ) u_stage (
-      .clk_i  (clk_i),
-      .we_i   (dma_beat_valid_i),
-      .waddr_i(stage_wr_ptr_q),
-      .wdata_i(dma_beat_i),
-      .re_i   (stage_rd),
-      .raddr_i(stage_rd_ptr_q),
-      .rdata_o(stage_rdata)
+  // W store
+  logic                                              w_re;
+  logic     [          WAddrW-1:0]                   w_raddr;
+  wword_t                                            w_rdata;
+  logic                                              w_we;
+  logic     [        MacLanes-1:0]                   w_wmask;
+  logic     [          WAddrW-1:0]                   w_waddr;
+  wword_t                                            w_wdata;
+
+  // Outcome of each W slot
+  wfactor_t [       NumWSlots-1:0]                   wfactor_q;
+  logic     [       NumWSlots-1:0][     1:0][KW-1:0] wshift_q;
+  logic     [       NumWSlots-1:0][DimW-1:0]         wm_q;
+  logic     [       NumWSlots-1:0]                   wready_q;
+
+  // Factor and staging
+  logic                                              cov_valid;
+  logic     [            PtrW-1:0]                   cov_ptr;
+  logic                                              cov_take;
+  logic                                              cov_done;
+  logic                                              fread_valid;
+  logic     [            PtrW-1:0]                   fread_ptr;
+  rd_beat_t                                          fread_data;
+  logic                                              kt_valid;
+  wslot_t                                            kt_slot;
+  logic                                              kt_occ;
+  logic     [              KW-1:0]                   kt;
+  logic                                              done_valid;
+  wslot_t                                            done_slot;
+  wfactor_t                                          done_factor;
+  logic     [            DimW-1:0]                   done_m;
+  logic                                              stage_idle;
+  logic                                              factor_idle;
+  logic                                              fold_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The fold level is watched by the cover points
+  logic     [$clog2(2*MaxN+1)-1:0]                   fold_level;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  oyx_wht_stage u_stage (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .clear_i         (clear_i),
+      .ctx_i           (ctx_i),
+      .dma_beat_valid_i(dma_beat_valid_i),
+      .dma_beat_i      (dma_beat_i),
+      .dma_credit_o    (dma_credit_o),
+      .aug_beat_valid_o(aug_beat_valid_o),
+      .aug_beat_o      (aug_beat_o),
+      .aug_credit_i    (aug_credit_i),
+      .cov_valid_o     (cov_valid),
+      .cov_ptr_o       (cov_ptr),
+      .cov_take_i      (cov_take),
+      .cov_done_i      (cov_done),
+      .fread_valid_i   (fread_valid),
+      .fread_ptr_i     (fread_ptr),
+      .fread_data_o    (fread_data),
+      .wfactor_i       (wfactor_q),
+      .kt_valid_o      (kt_valid),
+      .kt_slot_o       (kt_slot),
+      .kt_occ_o        (kt_occ),
+      .kt_o            (kt),
+      .mac_req_valid_o (mac_req_valid[ClientWhiten]),
+      .mac_req_o       (mac_req[ClientWhiten]),
+      .mac_req_ready_i (mac_req_ready[ClientWhiten]),
+      .mac_rsp_valid_i (mac_rsp_valid),
+      .mac_rsp_i       (mac_rsp),
+      .idle_o          (stage_idle)
   );
 
-  // Forward staged beats against aug credits
-  assign stage_rd = (stage_count_q != '0) && (aug_credit_q != '0) && !clear_i;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stage_wr_ptr_q <= '0;
-      stage_rd_ptr_q <= '0;
-      stage_count_q  <= '0;
-      aug_credit_q   <= AugCreditW'(HnStageBeats);
-      stage_rd_q     <= 1'b0;
-      dma_credit_q   <= '0;
-      out_valid_q    <= 1'b0;
-    end else if (clear_i) begin
-      stage_wr_ptr_q <= '0;
-      stage_rd_ptr_q <= '0;
-      stage_count_q  <= '0;
-      aug_credit_q   <= AugCreditW'(HnStageBeats);
-      stage_rd_q     <= 1'b0;
-      dma_credit_q   <= '0;
-      out_valid_q    <= 1'b0;
-    end else begin
-      if (dma_beat_valid_i) begin
-        stage_wr_ptr_q <= stage_next(stage_wr_ptr_q);
-      end
-      if (stage_rd) begin
-        stage_rd_ptr_q <= stage_next(stage_rd_ptr_q);
-      end
-      stage_count_q <= stage_count_q + StageCountW'(dma_beat_valid_i) - StageCountW'(stage_rd);
-      aug_credit_q <= aug_credit_q + AugCreditW'(aug_credit_i) - AugCreditW'(stage_rd);
-      stage_rd_q <= stage_rd;
-      dma_credit_q <= 6'(stage_rd);
-      out_valid_q <= stage_rd_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (stage_rd_q) begin
-      out_q <= stage_rdata;
-    end
-  end
-
-  assign dma_credit_o     = dma_credit_q;
-  assign aug_beat_valid_o = out_valid_q;
-  assign aug_beat_o       = out_q;
-
-  // Row FIFO
-  logic     [  RowPtrW-1:0] row_wr_ptr_q;
-  logic     [  RowPtrW-1:0] row_rd_ptr_q;
-  logic     [RowCountW-1:0] row_count_q;
-  logic                     row_rd;
-  logic                     row_rd_q;
-  fbuf_wr_t                 row_rdata;
-  logic                     wr_valid_q;
-  fbuf_wr_t                 wr_q;
-
-  oyx_ram_1r1w #(
-      .Depth  (RowDepth),
-      .Width  ($bits(fbuf_wr_t)),
-      .Shallow(1'b1)
-  ) u_rows (
-      .clk_i  (clk_i),
-      .we_i   (filt_wr_valid_i),
-      .waddr_i(row_wr_ptr_q),
-      .wdata_i(filt_wr_i),
-      .re_i   (row_rd),
-      .raddr_i(row_rd_ptr_q),
-      .rdata_o(row_rdata)
+  oyx_wht_factor u_factor (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .ctx_i          (ctx_i),
+      .cov_valid_i    (cov_valid),
+      .cov_ptr_i      (cov_ptr),
+      .cov_take_o     (cov_take),
+      .cov_done_o     (cov_done),
+      .fread_valid_o  (fread_valid),
+      .fread_ptr_o    (fread_ptr),
+      .fread_data_i   (fread_data),
+      .rsq_req_valid_o(rsq_req_valid_o),
+      .rsq_req_o      (rsq_req_o),
+      .rsq_req_ready_i(rsq_req_ready_i),
+      .rsq_rsp_valid_i(rsq_rsp_valid_i),
+      .rsq_rsp_i      (rsq_rsp_i),
+      .mac_req_valid_o(mac_req_valid[ClientFactor]),
+      .mac_req_o      (mac_req[ClientFactor]),
+      .mac_req_ready_i(mac_req_ready[ClientFactor]),
+      .mac_rsp_valid_i(mac_rsp_valid),
+      .mac_rsp_i      (mac_rsp),
+      .w_we_o         (w_we),
+      .w_wmask_o      (w_wmask),
+      .w_waddr_o      (w_waddr),
+      .w_wdata_o      (w_wdata),
+      .done_valid_o   (done_valid),
+      .done_slot_o    (done_slot),
+      .done_factor_o  (done_factor),
+      .done_m_o       (done_m),
+      .stat_valid_o   (stat_valid_o),
+      .stat_o         (stat_o),
+      .idle_o         (factor_idle)
   );
 
-  assign row_rd = (row_count_q != '0) && !clear_i;
+  oyx_wht_fold u_fold (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .wfactor_i         (wfactor_q),
+      .wshift_i          (wshift_q),
+      .wm_i              (wm_q),
+      .wready_i          (wready_q),
+      .filt_wr_valid_i   (filt_wr_valid_i),
+      .filt_wr_i         (filt_wr_i),
+      .filt_bank_done_i  (filt_bank_done_i),
+      .fbuf_wr_valid_o   (fbuf_wr_valid_o),
+      .fbuf_wr_o         (fbuf_wr_o),
+      .bank_done_o       (bank_done_o),
+      .wslot_free_valid_o(wslot_free_valid_o),
+      .wslot_free_o      (wslot_free_o),
+      .mac_req_valid_o   (mac_req_valid[ClientFold]),
+      .mac_req_o         (mac_req[ClientFold]),
+      .mac_req_ready_i   (mac_req_ready[ClientFold]),
+      .mac_rsp_valid_i   (mac_rsp_valid),
+      .mac_rsp_i         (mac_rsp),
+      .level_o           (fold_level),
+      .idle_o            (fold_idle)
+  );
 
+  oyx_wht_mac u_mac (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .req_valid_i(mac_req_valid),
+      .req_i      (mac_req),
+      .req_ready_o(mac_req_ready),
+      .w_re_o     (w_re),
+      .w_raddr_o  (w_raddr),
+      .w_rdata_i  (w_rdata),
+      .rsp_valid_o(mac_rsp_valid),
+      .rsp_o      (mac_rsp)
+  );
+
+  oyx_ram_1r1w #(
+      .Depth (WDepth),
+      .Width ($bits(wword_t)),
+      .Slices(MacLanes)
+  ) u_wstore (
+      .clk_i  (clk_i),
+      .we_i   (w_we ? w_wmask : '0),
+      .waddr_i(w_waddr),
+      .wdata_i(w_wdata),
+      .re_i   (w_re),
+      .raddr_i(w_raddr),
+      .rdata_o(w_rdata)
+  );
+
+  // Record the outcome of each slot
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      row_wr_ptr_q <= '0;
-      row_rd_ptr_q <= '0;
-      row_count_q  <= '0;
-      row_rd_q     <= 1'b0;
-      wr_valid_q   <= 1'b0;
+      wready_q  <= '0;
+      wfactor_q <= '0;
+      wshift_q  <= '0;
+      wm_q      <= '0;
     end else if (clear_i) begin
-      row_wr_ptr_q <= '0;
-      row_rd_ptr_q <= '0;
-      row_count_q  <= '0;
-      row_rd_q     <= 1'b0;
-      wr_valid_q   <= 1'b0;
+      wready_q  <= '0;
+      wfactor_q <= '0;
+      wshift_q  <= '0;
+      wm_q      <= '0;
     end else begin
-      row_wr_ptr_q <= row_wr_ptr_q + RowPtrW'(filt_wr_valid_i);
-      row_rd_ptr_q <= row_rd_ptr_q + RowPtrW'(row_rd);
-      row_count_q  <= row_count_q + RowCountW'(filt_wr_valid_i) - RowCountW'(row_rd);
-      row_rd_q     <= row_rd;
-      wr_valid_q   <= row_rd_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (row_rd_q) begin
-      wr_q <= row_rdata;
-    end
-  end
-
-  assign fbuf_wr_valid_o = wr_valid_q;
-  assign fbuf_wr_o       = wr_q;
-
-  // Hold each bank done until the rows received before it are written
-  logic [WriteCountW-1:0]                  rows_in_q;
-  logic [WriteCountW-1:0]                  rows_out_q;
-  logic [  DoneDepth-1:0]                  done_valid_q;
-  logic [  DoneDepth-1:0][WriteCountW-1:0] done_mark_q;
-  logic                                    done_release;
-  logic                                    bank_done_q;
-
-  assign done_release = done_valid_q[0] && (rows_out_q == done_mark_q[0]);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      rows_in_q    <= '0;
-      rows_out_q   <= '0;
-      done_valid_q <= '0;
-      done_mark_q  <= '0;
-      bank_done_q  <= 1'b0;
-    end else if (clear_i) begin
-      rows_in_q    <= '0;
-      rows_out_q   <= '0;
-      done_valid_q <= '0;
-      done_mark_q  <= '0;
-      bank_done_q  <= 1'b0;
-    end else begin
-      rows_in_q   <= rows_in_q + WriteCountW'(filt_wr_valid_i);
-      rows_out_q  <= rows_out_q + WriteCountW'(fbuf_wr_valid_o);
-      bank_done_q <= done_release;
-      if (done_release) begin
-        done_valid_q <= {1'b0, done_valid_q[DoneDepth-1:1]};
-        done_mark_q  <= {WriteCountW'(0), done_mark_q[DoneDepth-1:1]};
+      if (wslot_free_valid_o) begin
+        wready_q[wslot_free_o] <= 1'b0;
       end
-      if (filt_bank_done_i) begin
-        if (done_release ? !done_valid_q[1] : !done_valid_q[0]) begin
-          done_valid_q[0] <= 1'b1;
-          done_mark_q[0]  <= rows_in_q;
-        end else begin
-          done_valid_q[1] <= 1'b1;
-          done_mark_q[1]  <= rows_in_q;
-        end
+      if (done_valid) begin
+        wready_q[done_slot]  <= 1'b1;
+        wfactor_q[done_slot] <= done_factor;
+        wm_q[done_slot]      <= done_m;
+      end
+      if (kt_valid) begin
+        wshift_q[kt_slot][kt_occ] <= kt;
       end
     end
   end
 
-  assign bank_done_o = bank_done_q;
+  assign idle_o = stage_idle && factor_idle && fold_idle;
 
-  // W slots and statistics
-  assign rsq_req_valid_o = 1'b0;
-  assign rsq_req_o = '0;
-  assign wslot_free_valid_o = 1'b0;
-  assign wslot_free_o = '0;
-  assign stat_valid_o = 1'b0;
-  assign stat_o = '0;
-
-  assign idle_o = (stage_count_q == '0) && !stage_rd_q && !out_valid_q && (row_count_q == '0) &&
-      !row_rd_q && !wr_valid_q && (done_valid_q == '0) && !bank_done_q;
-
-  logic unused;
-  assign unused = ^{ctx_i, rsq_req_ready_i, rsq_rsp_valid_i, rsq_rsp_i};
-
-  // Checks
-  `OYX_ASSERT(StageWithinCredits, 32'(stage_count_q) <= WhtStageBeats)
-  `OYX_ASSERT_NEVER(StageOverflow,
-                    dma_beat_valid_i && (32'(stage_count_q) == WhtStageBeats) && !stage_rd)
-  `OYX_ASSERT(AugCreditsWithinCap, 32'(aug_credit_q) <= HnStageBeats)
-  `OYX_ASSERT_NEVER(AugCreditsOverflow,
-                    32'(aug_credit_q) + 32'(aug_credit_i) > HnStageBeats + 32'(stage_rd))
-  `OYX_ASSERT_NEVER(BeatWithoutAugCredit, stage_rd && (aug_credit_q == '0))
-  `OYX_ASSERT_NEVER(RowFifoOverflow, filt_wr_valid_i && (32'(row_count_q) == RowDepth))
-  `OYX_ASSERT_NEVER(DoneQueueOverflow, filt_bank_done_i && (done_valid_q == '1) && !done_release)
+  // Slot checks
+  `OYX_ASSERT_NEVER(SlotFreedWhileFree, wslot_free_valid_o && !wready_q[wslot_free_o])
+  `OYX_ASSERT_NEVER(SlotFactoredWhileHeld, done_valid && wready_q[done_slot])
 
 endmodule
