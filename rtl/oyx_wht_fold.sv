@@ -42,16 +42,45 @@ module oyx_wht_fold
   localparam int unsigned RowDepth = 2 * MaxN;
   localparam int unsigned RowPtrW = $clog2(RowDepth);
   localparam int unsigned RowCountW = $clog2(RowDepth + 1);
+  localparam int unsigned HdrDepth = 4;
   localparam int unsigned DoneDepth = 2;
   localparam int unsigned CountW = RowPtrW + 2;
-  localparam int unsigned LenW = 7;
   localparam int unsigned SfW = 46;
-  localparam int unsigned MantW = 15;
+  localparam int unsigned LenW = 6;
+  localparam int unsigned BaseW = 11;
+  localparam int unsigned ExpSumW = 12;
+  localparam int unsigned GapW = 3;
+  localparam int unsigned PerRound = 2;
   localparam int signed ExpBias = 34;
   localparam int signed ExpMax = 127;
   localparam int signed ExpMin = -128;
-  localparam int signed GMax = 32767;
-  localparam int signed GMin = -32768;
+  localparam int signed MantBits = 15;
+
+  typedef logic signed [SfW-1:0] sf_t;
+
+  // Row in flight between its first issue and its write
+  typedef struct packed {
+    logic bank;
+    logic task_idx;
+    logic [DimW-2:0] layer;
+    weight_t weight;
+    logic [ReportW-1:0] report;
+    logic singular;
+    logic floored;
+    wref_t w;
+    logic occ;
+    logic w_last;
+    logic killed;
+    logic [DimW-1:0] m;
+    logic signed [BaseW-1:0] exp_base;
+  } hdr_t;
+
+  // Issue of the group end, delayed to the cycle of its sums
+  typedef struct packed {
+    logic valid;
+    logic group;
+    logic row_end;
+  } tag_t;
 
   function automatic logic [LenW-1:0] bit_length(logic [SfW-1:0] value);
     bit_length = '0;
@@ -62,26 +91,25 @@ module oyx_wht_fold
     end
   endfunction
 
-  function automatic logic [SfW-1:0] magnitude(logic signed [SfW-1:0] value);
+  function automatic logic [SfW-1:0] magnitude(sf_t value);
     return value[SfW-1] ? SfW'(-value) : SfW'(value);
   endfunction
 
-  // Round by sh bits (sh may be negative) and saturate to 16 bits
-  function automatic logic signed [15:0] round_sat(logic signed [SfW-1:0] value,
-                                                   logic signed [LenW:0] sh);
-    logic signed [SfW+1:0] wide;
-    if (sh > 0) begin
-      wide = ((SfW + 2)'(value) + ((SfW + 2)'(1) <<< (sh - 1))) >>> sh;
-    end else begin
-      wide = (SfW + 2)'(value) <<< (-sh);
+  // Round one part by the row shift. A right shift takes all but the last bit,
+  // then adds the rounding bit, because the shifted value fits 17 bits.
+  function automatic logic signed [15:0] round_part(sf_t value, logic right,
+                                                    logic [LenW-1:0] rshift, logic [3:0] lshift);
+    logic signed [16:0] top;
+    logic signed [17:0] rounded;
+    if (!right) begin
+      return value[15:0] <<< lshift;
     end
-    if (wide > (SfW + 2)'(GMax)) begin
-      return 16'(GMax);
+    top = 17'(value >>> rshift);
+    rounded = (18'(top) + 18'sd1) >>> 1;
+    if (rounded > 18'sd32767) begin
+      return 16'sd32767;
     end
-    if (wide < (SfW + 2)'(GMin)) begin
-      return 16'(GMin);
-    end
-    return wide[15:0];
+    return rounded[15:0];
   endfunction
 
   // Row FIFO in a register file
@@ -106,144 +134,6 @@ module oyx_wht_fold
       .rdata_o(head)
   );
 
-  // Current row at the issue side
-  typedef enum logic [1:0] {
-    CUR_EMPTY,
-    CUR_LOAD,
-    CUR_ISSUE,
-    CUR_PASS
-  } cur_state_e;
-
-  cur_state_e            cur_state_q;
-  fbuf_wr_t              cur_q;
-  logic       [DimW-1:0] cur_m_q;
-  logic                  cur_group_q;
-  logic       [DimW-2:0] cur_j_q;
-  logic                  cur_first_q;
-  logic                  accept;
-  logic       [DimW-1:0] head_m;
-
-  // Output side: rows waiting for their sums, then normalized one entry per cycle
-  typedef enum logic [1:0] {
-    OUT_IDLE,
-    OUT_SUMS,
-    OUT_NORM,
-    OUT_WRITE
-  } out_state_e;
-
-  out_state_e             out_state_q;
-  fbuf_wr_t               out_q;
-  logic        [DimW-1:0] out_m_q;
-  logic                   out_groups_q;
-  logic                   out_group_q;
-  logic        [DimW-2:0] out_index_q;
-  logic signed [  KW-1:0] out_k_q;
-  logic        [  EW-1:0] out_e_q;
-  logic signed [ SfW-1:0] sf_re_q      [MaxM];
-  logic signed [ SfW-1:0] sf_im_q      [MaxM];
-  logic        [ SfW-1:0] mx_q;
-  logic signed [  LenW:0] sh;
-  logic                   handoff;
-  logic                   wr_valid_q;
-  fbuf_wr_t               wr_q;
-
-  assign head_m = wm_i[head.w.idx];
-  assign accept = (out_state_q == OUT_IDLE) || (out_state_q == OUT_WRITE);
-  assign pop = (count_q != '0) && (cur_state_q == CUR_EMPTY) && !clear_i;
-
-  // Issue steps: for each group of four columns, rows j from the group's first column on
-  logic last_j;
-  logic last_group;
-  logic issue;
-
-  assign last_j = (DimW'(cur_j_q) == cur_m_q - 1'b1);
-  assign last_group = !cur_group_q ? (cur_m_q <= DimW'(MacLanes)) : 1'b1;
-  assign issue = mac_req_valid_o && mac_req_ready_i;
-  assign handoff = (issue && cur_first_q) || ((cur_state_q == CUR_PASS) && accept);
-
-  always_comb begin
-    mac_req_o = '0;
-    mac_req_o.first = (DimW'(cur_j_q) == DimW'({cur_group_q, 2'b00}));
-    mac_req_o.last = last_j;
-    mac_req_o.coef_src = COEF_LANES;
-    mac_req_o.waddr = {cur_q.w.idx, cur_j_q, cur_group_q};
-    for (int l = 0; l < MacLanes; l++) begin
-      logic [DimW-1:0] col;
-      col = DimW'({cur_group_q, 2'(l)});
-      mac_req_o.lanes[l] = (col < cur_m_q) && (col <= DimW'(cur_j_q));
-      mac_req_o.sample[l] = cur_q.row[cur_j_q];
-    end
-  end
-
-  // The output side takes the row with its first issue, and the sums follow at least
-  // five cycles later
-  assign mac_req_valid_o = (cur_state_q == CUR_ISSUE) && (!cur_first_q || accept);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cur_state_q <= CUR_EMPTY;
-      cur_group_q <= 1'b0;
-      cur_j_q     <= '0;
-      cur_m_q     <= '0;
-      cur_first_q <= 1'b0;
-    end else if (clear_i) begin
-      cur_state_q <= CUR_EMPTY;
-      cur_group_q <= 1'b0;
-      cur_j_q     <= '0;
-      cur_m_q     <= '0;
-      cur_first_q <= 1'b0;
-    end else begin
-      if (issue) begin
-        cur_first_q <= 1'b0;
-      end
-      unique case (cur_state_q)
-        CUR_EMPTY: begin
-          if (pop) begin
-            cur_state_q <= CUR_LOAD;
-          end
-        end
-        CUR_LOAD: begin
-          cur_m_q <= head_m;
-          cur_group_q <= 1'b0;
-          cur_j_q <= '0;
-          cur_first_q <= 1'b1;
-          if (head.w.valid && !head.killed && (wfactor_i[head.w.idx].mode != MODE_ZERO)) begin
-            cur_state_q <= CUR_ISSUE;
-          end else begin
-            cur_state_q <= CUR_PASS;
-          end
-        end
-        CUR_ISSUE: begin
-          if (issue) begin
-            if (last_j) begin
-              if (last_group) begin
-                cur_state_q <= CUR_EMPTY;
-              end else begin
-                cur_group_q <= 1'b1;
-                cur_j_q <= (DimW - 1)'(MacLanes);
-              end
-            end else begin
-              cur_j_q <= cur_j_q + 1'b1;
-            end
-          end
-        end
-        CUR_PASS: begin
-          if (handoff) begin
-            cur_state_q <= CUR_EMPTY;
-          end
-        end
-        default: cur_state_q <= CUR_EMPTY;
-      endcase
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cur_state_q == CUR_LOAD) begin
-      cur_q <= head;
-    end
-  end
-
-  // FIFO pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       wr_ptr_q <= '0;
@@ -265,123 +155,358 @@ module oyx_wht_fold
 
   assign level_o = count_q;
 
-  // Collect the sums, then round each entry by the row shift
-  logic [SfW-1:0] group_mx;
-  logic [SfW-1:0] norm_re;
-  logic [SfW-1:0] norm_im;
+  // Current row: the FIFO output in the cycle after its read, then cur_q
+  fbuf_wr_t            cur_q;
+  logic                cur_valid_q;
+  logic                cur_fold_q;
+  logic     [DimW-1:0] cur_m_q;
+  logic     [DimW-2:0] cur_j_q;
+  logic                cur_group_q;
+  logic                cur_started_q;
+
+  fbuf_wr_t            live;
+  logic                live_valid;
+  logic                live_fold;
+  logic     [DimW-1:0] live_m;
+  logic     [DimW-2:0] live_j;
+  logic                live_group;
+  logic                live_started;
+  logic                head_fold;
+
+  assign head_fold = head.w.valid && !head.killed && (wfactor_i[head.w.idx].mode != MODE_ZERO);
 
   always_comb begin
-    group_mx = mx_q;
+    if (pop_q) begin
+      live         = head;
+      live_fold    = head_fold;
+      live_m       = wm_i[head.w.idx];
+      live_j       = '0;
+      live_group   = 1'b0;
+      live_started = 1'b0;
+    end else begin
+      live         = cur_q;
+      live_fold    = cur_fold_q;
+      live_m       = cur_m_q;
+      live_j       = cur_j_q;
+      live_group   = cur_group_q;
+      live_started = cur_started_q;
+    end
+  end
+
+  assign live_valid = pop_q || cur_valid_q;
+
+  // Issue steps: group 0 takes rows j from 0, group 1 rows j from 4
+  logic last_j;
+  logic last_issue;
+  logic issue;
+  logic start_ok;
+  logic hdr_ready;
+  logic hdr_push;
+  logic pass_go;
+  logic live_done;
+  logic rows_in_flight;
+
+  assign last_j = (DimW'(live_j) == live_m - 1'b1);
+  assign last_issue = last_j && (live_group || (live_m <= DimW'(MacLanes)));
+
+  always_comb begin
+    mac_req_o = '0;
+    mac_req_o.first = (DimW'(live_j) == DimW'({live_group, 2'b00}));
+    mac_req_o.last = last_j;
+    mac_req_o.coef_src = COEF_LANES;
+    mac_req_o.waddr = {live.w.idx, live_j, live_group};
     for (int l = 0; l < MacLanes; l++) begin
-      logic [SfW-1:0] re_mag;
-      logic [SfW-1:0] im_mag;
-      re_mag = magnitude(SfW'(mac_rsp_i.lane_sums[l].re));
-      im_mag = magnitude(SfW'(mac_rsp_i.lane_sums[l].im));
-      if (re_mag > group_mx) begin
-        group_mx = re_mag;
+      logic [DimW-1:0] col;
+      col = DimW'({live_group, 2'(l)});
+      mac_req_o.lanes[l] = (col < live_m) && (col <= DimW'(live_j));
+      mac_req_o.sample[l] = live.row[live_j];
+    end
+  end
+
+  // A new row starts only when its sums cannot overtake the rounding of the row before
+  logic [GapW-1:0] since_q;
+  logic [GapW-1:0] need_group0_q;
+  logic [GapW-1:0] need_row_q;
+  logic [DimW-1:0] live_iss0;
+  logic [  DimW:0] live_iss;
+  logic [DimW-1:0] live_rounds;
+  logic [DimW-1:0] live_rounds0;
+
+  assign live_iss0 = live_m;
+  assign live_iss = (live_m > DimW'(MacLanes)) ? (DimW + 1)'(2 * live_m - DimW'(MacLanes)) :
+      (DimW + 1)'(live_m);
+  assign live_rounds = (live_m + 1'b1) >> 1;
+  assign live_rounds0 = (live_m > DimW'(MacLanes)) ? DimW'(MacLanes / PerRound) : live_rounds;
+
+  assign start_ok = (32'(since_q) + 32'(live_iss0) >= 32'(need_group0_q)) &&
+      (32'(since_q) + 32'(live_iss) >= 32'(need_row_q));
+
+  assign mac_req_valid_o = live_valid && live_fold && !clear_i &&
+      (live_started || (start_ok && hdr_ready));
+  assign issue = mac_req_valid_o && mac_req_ready_i;
+  assign hdr_push = issue && !live_started;
+
+  // Rows that are not folded wait until the rows ahead of them are written
+  assign pass_go = live_valid && !live_fold && !rows_in_flight && !clear_i;
+  assign live_done = (issue && last_issue) || pass_go;
+  assign pop = (count_q != '0) && (!live_valid || live_done) && !clear_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cur_valid_q   <= 1'b0;
+      cur_fold_q    <= 1'b0;
+      cur_m_q       <= '0;
+      cur_j_q       <= '0;
+      cur_group_q   <= 1'b0;
+      cur_started_q <= 1'b0;
+      since_q       <= '1;
+      need_group0_q <= '0;
+      need_row_q    <= '0;
+    end else if (clear_i) begin
+      cur_valid_q   <= 1'b0;
+      cur_fold_q    <= 1'b0;
+      cur_m_q       <= '0;
+      cur_j_q       <= '0;
+      cur_group_q   <= 1'b0;
+      cur_started_q <= 1'b0;
+      since_q       <= '1;
+      need_group0_q <= '0;
+      need_row_q    <= '0;
+    end else begin
+      cur_valid_q   <= live_valid && !live_done;
+      cur_fold_q    <= live_fold;
+      cur_m_q       <= live_m;
+      cur_j_q       <= live_j;
+      cur_group_q   <= live_group;
+      cur_started_q <= live_started || issue;
+      if (issue) begin
+        if (!last_j) begin
+          cur_j_q <= live_j + 1'b1;
+        end else begin
+          cur_group_q <= 1'b1;
+          cur_j_q <= (DimW - 1)'(MacLanes);
+        end
       end
-      if (im_mag > group_mx) begin
-        group_mx = im_mag;
+      if (since_q != '1) begin
+        since_q <= since_q + 1'b1;
+      end
+
+      // Rounding reads group 0 after the last sums and one cycle for the shift,
+      // and the whole row before the next row's shift
+      if (issue && last_issue) begin
+        since_q       <= GapW'(1);
+        need_group0_q <= GapW'(2 + 32'(live_rounds0));
+        need_row_q    <= GapW'(2 + 32'(live_rounds));
       end
     end
   end
 
-  assign sh = (LenW + 1)'(bit_length(mx_q)) - (LenW + 1)'(MantW);
-  assign norm_re = sf_re_q[out_index_q];
-  assign norm_im = sf_im_q[out_index_q];
+  always_ff @(posedge clk_i) begin
+    if (pop_q) begin
+      cur_q <= head;
+    end
+  end
 
-  logic signed [ExpW+3:0] exp_sum;
-  logic signed [ExpW-1:0] exp_folded;
+  // Header of a folded row, with its exponent terms summed
+  hdr_t                                 hdr_in;
+  hdr_t                                 hdr;
+  logic                                 hdr_valid;
+  logic                                 hdr_pop;
+  logic        [$clog2(HdrDepth+1)-1:0] hdr_level;
+  logic signed [                KW-1:0] live_k;
 
-  assign exp_sum = (ExpW + 4)'(out_q.info.exp) + (ExpW + 4)'(sh) + (ExpW + 4)'(out_k_q) +
-      (ExpW + 4)'({1'b0, out_e_q}) - (ExpW + 4)'(ExpBias);
+  assign live_k = wshift_i[live.w.idx][live.occ];
 
   always_comb begin
-    if (exp_sum > (ExpW + 4)'(ExpMax)) begin
+    hdr_in = '0;
+    hdr_in.bank = live.bank;
+    hdr_in.task_idx = live.task_idx;
+    hdr_in.layer = live.layer;
+    hdr_in.weight = live.info.weight;
+    hdr_in.report = live.info.report;
+    hdr_in.singular = live.singular;
+    hdr_in.floored = live.floored;
+    hdr_in.w = live.w;
+    hdr_in.occ = live.occ;
+    hdr_in.w_last = live.w_last;
+    hdr_in.killed = live.killed;
+    hdr_in.m = live_m;
+    hdr_in.exp_base = BaseW'(live.info.exp) + BaseW'(live_k) +
+        BaseW'({1'b0, wfactor_i[live.w.idx].e}) - BaseW'(ExpBias);
+  end
+
+  oyx_fifo #(
+      .T    (hdr_t),
+      .Depth(HdrDepth)
+  ) u_hdr (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .in_valid_i (hdr_push),
+      .in_ready_o (hdr_ready),
+      .in_data_i  (hdr_in),
+      .out_valid_o(hdr_valid),
+      .out_ready_i(hdr_pop),
+      .out_data_o (hdr),
+      .level_o    (hdr_level)
+  );
+
+  // Track each group end to its sums
+  tag_t [MacLatency-1:0] tag_q;
+  tag_t                  tag_in;
+
+  assign tag_in.valid   = issue && last_j;
+  assign tag_in.group   = issue && live_group;
+  assign tag_in.row_end = issue && last_issue;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+    end else if (clear_i) begin
+      tag_q <= '0;
+    end else begin
+      tag_q <= {tag_q[MacLatency-2:0], tag_in};
+    end
+  end
+
+  // Capture the sums of each group and the OR of their magnitudes
+  tag_t           rsp_tag;
+  logic           fold_rsp;
+  sf_t            sf_re_q       [MaxM];
+  sf_t            sf_im_q       [MaxM];
+  logic [SfW-1:0] or_q;
+  logic [SfW-1:0] group_or;
+  logic           shift_valid_q;
+
+  assign rsp_tag  = tag_q[MacLatency-1];
+  assign fold_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientFold));
+
+  always_comb begin
+    group_or = '0;
+    for (int l = 0; l < MacLanes; l++) begin
+      group_or = group_or | magnitude(SfW'(mac_rsp_i.lane_sums[l].re)) |
+          magnitude(SfW'(mac_rsp_i.lane_sums[l].im));
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (rsp_tag.valid) begin
+      or_q <= rsp_tag.group ? (or_q | group_or) : group_or;
+      for (int l = 0; l < MacLanes; l++) begin
+        sf_re_q[{rsp_tag.group, 2'(l)}] <= SfW'(mac_rsp_i.lane_sums[l].re);
+        sf_im_q[{rsp_tag.group, 2'(l)}] <= SfW'(mac_rsp_i.lane_sums[l].im);
+      end
+    end
+  end
+
+  // Row shift from the largest magnitude
+  logic                   zero_q;
+  logic                   right_q;
+  logic        [LenW-1:0] rshift_q;
+  logic        [     3:0] lshift_q;
+  logic signed [  LenW:0] sh_q;
+  logic        [LenW-1:0] or_len;
+  logic signed [  LenW:0] sh;
+
+  assign or_len = bit_length(or_q);
+  assign sh = (LenW + 1)'(or_len) - (LenW + 1)'(MantBits);
+
+  always_ff @(posedge clk_i) begin
+    if (shift_valid_q) begin
+      zero_q   <= (or_q == '0);
+      right_q  <= (sh > 0);
+      rshift_q <= LenW'(sh - 1'b1);
+      lshift_q <= 4'(-sh);
+      sh_q     <= sh;
+    end
+  end
+
+  // Round two entries a cycle into the write register
+  logic                      round_valid_q;
+  logic        [   DimW-2:0] round_idx_q;
+  logic                      round_last;
+  logic signed [ExpSumW-1:0] exp_sum;
+  logic signed [   ExpW-1:0] exp_folded;
+  logic                      wr_valid_q;
+  fbuf_wr_t                  wr_q;
+
+  assign round_last = (DimW'(round_idx_q) + DimW'(PerRound) >= hdr.m);
+  assign hdr_pop = round_valid_q && round_last;
+  assign exp_sum = ExpSumW'(hdr.exp_base) + ExpSumW'(sh_q);
+
+  always_comb begin
+    if (exp_sum > ExpSumW'(ExpMax)) begin
       exp_folded = ExpW'(ExpMax);
-    end else if (exp_sum < (ExpW + 4)'(ExpMin)) begin
+    end else if (exp_sum < ExpSumW'(ExpMin)) begin
       exp_folded = ExpW'(ExpMin);
     end else begin
       exp_folded = ExpW'(exp_sum);
     end
   end
 
-  logic fold_rsp;
-  assign fold_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientFold));
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_state_q <= OUT_IDLE;
-      out_group_q <= 1'b0;
-      out_index_q <= '0;
-      wr_valid_q  <= 1'b0;
+      shift_valid_q <= 1'b0;
+      round_valid_q <= 1'b0;
+      round_idx_q   <= '0;
+      wr_valid_q    <= 1'b0;
     end else if (clear_i) begin
-      out_state_q <= OUT_IDLE;
-      out_group_q <= 1'b0;
-      out_index_q <= '0;
-      wr_valid_q  <= 1'b0;
+      shift_valid_q <= 1'b0;
+      round_valid_q <= 1'b0;
+      round_idx_q   <= '0;
+      wr_valid_q    <= 1'b0;
     end else begin
-      wr_valid_q <= 1'b0;
-      unique case (out_state_q)
-        OUT_IDLE: begin
-          if (handoff) begin
-            out_state_q <= (cur_state_q == CUR_PASS) ? OUT_WRITE : OUT_SUMS;
-            out_group_q <= 1'b0;
-          end
+      shift_valid_q <= rsp_tag.valid && rsp_tag.row_end;
+      wr_valid_q    <= pass_go || hdr_pop;
+      if (shift_valid_q) begin
+        round_valid_q <= 1'b1;
+        round_idx_q   <= '0;
+      end else if (round_valid_q) begin
+        round_idx_q <= round_idx_q + (DimW - 1)'(PerRound);
+        if (round_last) begin
+          round_valid_q <= 1'b0;
         end
-        OUT_SUMS: begin
-          if (fold_rsp) begin
-            out_group_q <= 1'b1;
-            if (out_group_q || !out_groups_q) begin
-              out_state_q <= OUT_NORM;
-              out_index_q <= '0;
-            end
-          end
-        end
-        OUT_NORM: begin
-          out_index_q <= out_index_q + 1'b1;
-          if (DimW'(out_index_q) == out_m_q - 1'b1) begin
-            out_state_q <= OUT_WRITE;
-          end
-        end
-        OUT_WRITE: begin
-          wr_valid_q  <= 1'b1;
-          out_state_q <= handoff ? ((cur_state_q == CUR_PASS) ? OUT_WRITE : OUT_SUMS) : OUT_IDLE;
-          out_group_q <= 1'b0;
-        end
-        default: out_state_q <= OUT_IDLE;
-      endcase
+      end
     end
   end
 
-  // Hand a pass-through row on only from OUT_IDLE, so a write never collides
   always_ff @(posedge clk_i) begin
-    if (handoff) begin
-      out_q        <= cur_q;
-      out_m_q      <= cur_m_q;
-      out_groups_q <= (cur_m_q > DimW'(MacLanes));
-      out_k_q      <= wshift_i[cur_q.w.idx][cur_q.occ];
-      out_e_q      <= wfactor_i[cur_q.w.idx].e;
-      mx_q         <= '0;
-    end
-    if (out_state_q == OUT_SUMS && fold_rsp) begin
-      mx_q <= group_mx;
-      for (int l = 0; l < MacLanes; l++) begin
-        sf_re_q[{out_group_q, 2'(l)}] <= SfW'(mac_rsp_i.lane_sums[l].re);
-        sf_im_q[{out_group_q, 2'(l)}] <= SfW'(mac_rsp_i.lane_sums[l].im);
+    if (pass_go) begin
+      wr_q <= live;
+    end else if (round_valid_q) begin
+      if (round_idx_q == '0) begin
+        wr_q.row <= '0;
       end
-    end
-    if (out_state_q == OUT_NORM) begin
-      out_q.row[out_index_q].re <= (mx_q == '0) ? '0 : round_sat(norm_re, sh);
-      out_q.row[out_index_q].im <= (mx_q == '0) ? '0 : round_sat(norm_im, sh);
-      if (DimW'(out_index_q) == out_m_q - 1'b1) begin
-        out_q.info.exp <= (mx_q == '0) ? '0 : exp_folded;
+      for (int p = 0; p < PerRound; p++) begin
+        logic [DimW-1:0] idx;
+        idx = DimW'(round_idx_q) + DimW'(p);
+        if (idx < hdr.m) begin
+          wr_q.row[idx[DimW-2:0]].re <= round_part(
+              sf_re_q[idx[DimW-2:0]], right_q, rshift_q, lshift_q
+          );
+          wr_q.row[idx[DimW-2:0]].im <= round_part(
+              sf_im_q[idx[DimW-2:0]], right_q, rshift_q, lshift_q
+          );
+        end
       end
-    end
-    if (out_state_q == OUT_WRITE) begin
-      wr_q <= out_q;
+      if (round_last) begin
+        wr_q.bank <= hdr.bank;
+        wr_q.task_idx <= hdr.task_idx;
+        wr_q.layer <= hdr.layer;
+        wr_q.info.exp <= zero_q ? '0 : exp_folded;
+        wr_q.info.weight <= hdr.weight;
+        wr_q.info.report <= hdr.report;
+        wr_q.singular <= hdr.singular;
+        wr_q.floored <= hdr.floored;
+        wr_q.w <= hdr.w;
+        wr_q.occ <= hdr.occ;
+        wr_q.w_last <= hdr.w_last;
+        wr_q.killed <= hdr.killed;
+      end
     end
   end
+
+  assign rows_in_flight = hdr_valid || (tag_q != '0) || shift_valid_q;
 
   assign fbuf_wr_valid_o = wr_valid_q;
   assign fbuf_wr_o = wr_q;
@@ -395,7 +520,9 @@ module oyx_wht_fold
   logic [DoneDepth-1:0][CountW-1:0] done_mark_q;
   logic                             done_release;
   logic                             bank_done_q;
+  logic [   CountW-1:0]             rows_in_now;
 
+  assign rows_in_now  = rows_in_q + CountW'(filt_wr_valid_i);
   assign done_release = done_valid_q[0] && (rows_out_q == done_mark_q[0]);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -412,7 +539,7 @@ module oyx_wht_fold
       done_mark_q  <= '0;
       bank_done_q  <= 1'b0;
     end else begin
-      rows_in_q   <= rows_in_q + CountW'(filt_wr_valid_i);
+      rows_in_q   <= rows_in_now;
       rows_out_q  <= rows_out_q + CountW'(wr_valid_q);
       bank_done_q <= done_release;
       if (done_release) begin
@@ -422,28 +549,77 @@ module oyx_wht_fold
       if (filt_bank_done_i) begin
         if (done_release ? !done_valid_q[1] : !done_valid_q[0]) begin
           done_valid_q[0] <= 1'b1;
-          done_mark_q[0]  <= rows_in_q;
+          done_mark_q[0]  <= rows_in_now;
         end else begin
           done_valid_q[1] <= 1'b1;
-          done_mark_q[1]  <= rows_in_q;
+          done_mark_q[1]  <= rows_in_now;
         end
       end
     end
   end
 
   assign bank_done_o = bank_done_q;
-  assign idle_o = (count_q == '0) && (cur_state_q == CUR_EMPTY) && (out_state_q == OUT_IDLE) &&
+  assign idle_o = (count_q == '0) && !live_valid && !rows_in_flight && !round_valid_q &&
       !wr_valid_q && (done_valid_q == '0) && !bank_done_q;
 
   logic unused;
-  assign unused = ^{pop_q, mac_rsp_i, wready_i};
+  assign unused = ^{mac_rsp_i, hdr_level};
 
   // Checks
-  `OYX_ASSERT_NEVER(RowFifoOverflow, filt_wr_valid_i && !pop && (32'(count_q) == RowDepth))
+
+  // Rows written before each released bank done, counted apart from the release
+  logic [CountW-1:0] check_mark_q;
+  logic [CountW-1:0] check_lag;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_mark_q <= '0;
+    end else if (clear_i) begin
+      check_mark_q <= '0;
+    end else if (done_release) begin
+      check_mark_q <= done_mark_q[0];
+    end
+  end
+
+  assign check_lag = rows_out_q - check_mark_q;
+
+  // Group sums not yet read by the rounding
+  logic [1:0] unread_q;
+  logic [1:0] read_done;
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      read_done[g] = round_valid_q &&
+          ((32'(round_idx_q) + PerRound >= 32'(MacLanes) * (g + 1)) || round_last);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      unread_q <= '0;
+    end else if (clear_i) begin
+      unread_q <= '0;
+    end else begin
+      for (int g = 0; g < 2; g++) begin
+        if (rsp_tag.valid && (32'(rsp_tag.group) == g)) begin
+          unread_q[g] <= 1'b1;
+        end else if (read_done[g]) begin
+          unread_q[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  `OYX_ASSERT_NEVER(RowFifoOverflow, filt_wr_valid_i && (32'(count_q) == RowDepth))
+  `OYX_ASSERT_NEVER(HeaderOverflow, hdr_push && !hdr_ready)
   `OYX_ASSERT_NEVER(DoneQueueOverflow, filt_bank_done_i && (done_valid_q == '1) && !done_release)
-  `OYX_ASSERT_NEVER(DoneBeforeLastWrite, bank_done_q && (32'(rows_out_q) != 32'($past
-                    (done_mark_q[0]))))
-  `OYX_ASSERT(FoldAfterFactor,
-              (cur_state_q == CUR_LOAD && head.w.valid && !head.killed) |-> wready_i[head.w.idx])
-  `OYX_ASSERT_NEVER(SumsWithoutRow, fold_rsp && (out_state_q != OUT_SUMS))
+  `OYX_ASSERT_NEVER(DoneBeforeLastWrite, bank_done_q && check_lag[CountW-1])
+  `OYX_ASSERT(FoldAfterFactor, (pop_q && head.w.valid) |-> wready_i[head.w.idx])
+  `OYX_ASSERT(FoldedRowHasShape, (issue && !live_started) |-> (live_m != '0))
+  `OYX_ASSERT(SumsOnTag, fold_rsp == rsp_tag.valid)
+  `OYX_ASSERT_NEVER(SumsOverwritten,
+                    rsp_tag.valid && unread_q[rsp_tag.group] && !read_done[rsp_tag.group])
+  `OYX_ASSERT_NEVER(RoundWithoutRow, round_valid_q && !hdr_valid)
+  `OYX_ASSERT_NEVER(WriteCollision, pass_go && round_valid_q)
+  `OYX_ASSERT(SlotFreedOnLastRow, wslot_free_valid_o |-> (fbuf_wr_valid_o && fbuf_wr_o.w_last))
 endmodule

@@ -13,6 +13,9 @@ package oyx_wht_pkg;
   localparam int unsigned HalfShift = 12;
   localparam int unsigned LaneW = $clog2(MacLanes);
 
+  // Cycles from the grant of an issue to the sums of the operation it closes
+  localparam int unsigned MacLatency = 5;
+
   // Clients in priority order
   localparam int unsigned MacClients = 3;
   localparam int unsigned ClientFold = 0;
