@@ -369,6 +369,22 @@ covered. A job is complete when pack has reported its marker and, one cycle
 later, the DMA reports the slot idle. The record is then formed and posted
 in push order.
 
+In an IRC job the pair side issues covariance commands in place of noise
+commands. A covariance command reads ceil(M (M + 1) / 8) whole beats from
+NOISE_BASE + p NOISE_PRB_STRIDE. With two occasions a pair is cov(p), H(p, 0),
+H(p, 1) and the pair command, and with one occasion it is cov(p), H(p),
+cov(p + 1), H(p + 1) and the pair command, the second PRB only in a two-task
+pair. The kill state of these commands is latched when the pair starts, so a
+kill never splits them. A pair that starts alive takes a W slot for each of
+its PRBs from a free mask of eight, lowest free first, and waits while too
+few are free. The slot goes in the covariance and H commands and in w[t] of
+the pair command. A pair that starts killed, and every MMSE pair, carries no
+W slot. oyx_wht frees a slot on wslot_free_valid_o after the last fold of its
+PRB, and soft reset frees all of them. The factor outcomes that oyx_wht
+reports on stat_valid_o are counted per job slot into IRC_FLOORED_COUNT and
+IRC_DIAG_COUNT, and the quiet condition of soft reset includes the idle of
+oyx_wht.
+
 Filter store, equalizer and demapper
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -674,6 +690,10 @@ Before it issues a burst, the DMA reserves one credit per beat in the
 destination buffer, 36 for the aug staging and 128 for the IQ buffer. The
 consumer returns credits through hn_credit_i and iq_credit_i, as the number
 of beats it frees in that cycle, and a noise beat counts as one beat. The
+H, noise and covariance stream ends in the input staging of oyx_wht, so its
+cap is WhtStageBeats (36) and oyx_wht returns its credits. A covariance
+command is read in whole beats like an H command, and is_cov and the W slot
+of a command are copied to its beats. The
 read data outputs cannot be stalled. Both come from one register and only
 their valid bits differ, so a consumer must look at its own valid only. The
 last bit marks the last beat of a command, and the killed bit of the command
