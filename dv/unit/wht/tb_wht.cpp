@@ -247,6 +247,7 @@ class Bench {
     rsq_due_.clear();
     pairs_.clear();
     row_expect_.clear();
+    pending_keys_.clear();
     filt_pairs_started_ = 0;
     bank_done_seen_ = 0;
     done_pending_ = false;
