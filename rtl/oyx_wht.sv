@@ -247,7 +247,19 @@ module oyx_wht
   assign idle_o = stage_idle && factor_idle && fold_idle;
 
   // Slot checks
+  logic   w_read_valid;
+  wslot_t w_read_slot;
+
+  assign w_read_valid = (mac_req_valid[ClientFold] && mac_req_ready[ClientFold]) ||
+      (mac_req_valid[ClientWhiten] && mac_req_ready[ClientWhiten]);
+  assign w_read_slot = w_raddr[WAddrW-1-:WSlotW];
+
   `OYX_ASSERT_NEVER(SlotFreedWhileFree, wslot_free_valid_o && !wready_q[wslot_free_o])
   `OYX_ASSERT_NEVER(SlotFactoredWhileHeld, done_valid && wready_q[done_slot])
+  `OYX_ASSERT_NEVER(SlotFreedWhileFactored,
+                    wslot_free_valid_o && done_valid && (wslot_free_o == done_slot))
+  `OYX_ASSERT(SlotReadAfterFactor, w_read_valid |-> wready_q[w_read_slot])
+  `OYX_ASSERT(ShiftForFactoredSlot, kt_valid |-> wready_q[kt_slot])
+  `OYX_ASSERT(StatWithFactor, stat_valid_o |-> done_valid)
 
 endmodule

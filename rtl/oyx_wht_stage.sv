@@ -735,8 +735,25 @@ module oyx_wht_stage
   logic unused;
   assign unused = ^{op_ready, res_i_q, fread_q, item_q, ret_hi, item_ctx};
 
+  // Credits taken from aug for beats not yet sent
+  logic [AugW:0] aug_reserved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aug_reserved_q <= '0;
+    end else if (clear_i) begin
+      aug_reserved_q <= '0;
+    end else begin
+      aug_reserved_q <= aug_reserved_q + (AugW + 1)'(aug_take) - (AugW + 1)'(aug_refund) -
+          (AugW + 1)'(out_valid_q);
+    end
+  end
+
   // Checks
   `OYX_ASSERT(StageWithinCredits, 32'(count_q) <= Depth)
+  `OYX_ASSERT(DmaCreditsWithinCap, 32'(count_q) + 32'(dma_credit_q) <= Depth)
+  `OYX_ASSERT_NEVER(BeatWithoutAugCredit, out_valid_q && (aug_reserved_q == '0))
+  `OYX_ASSERT(AugReservedWithinCap, 32'(aug_reserved_q) <= HnStageBeats)
   `OYX_ASSERT_NEVER(StageOverflow,
                     dma_beat_valid_i && (32'(count_q) == Depth) && (free_beats == '0))
   `OYX_ASSERT(AugCreditsWithinCap, 32'(aug_credit_q) <= HnStageBeats)
