@@ -52,30 +52,17 @@ module oyx_wht_factor
 
   localparam int unsigned PtrW = $clog2(WhtStageBeats);
   localparam int unsigned IdxW = DimW - 1;
-  localparam int unsigned LEntries = MaxM * (MaxM - 1) / 2;
-  localparam int unsigned LIdxW = $clog2(LEntries);
-  localparam int unsigned ExactW = 56;
-  localparam int unsigned ChunkW = ExactW / 2;
-  localparam int unsigned ScaledW = 32 + 2 * 22;
-  localparam int unsigned PivotW = 46;
   localparam int unsigned FloorW = 26;
   localparam int unsigned RowSumW = 28;
   localparam int unsigned LenW = 6;
-  localparam int unsigned ShiftW = 5;
   localparam int unsigned CountW = 4;
-  localparam logic [ShiftW-1:0] ProductShift = ShiftW'(21);
-
-  // Largest scaled entry kept exactly; anything beyond saturates every result it reaches
-  localparam logic signed [ScaledW-1:0] ScaledMax = (ScaledW'(1) <<< 53) - 1;
-  localparam logic signed [ScaledW-1:0] ScaledMin = -(ScaledW'(1) <<< 53);
-
-  typedef logic signed [ExactW-1:0] exact_t;
+  localparam logic [4:0] ProductShift = 5'd21;
 
   typedef enum logic [2:0] {
     OP_P,
-    OP_DBASE,
-    OP_DPIVOT,
-    OP_SQ,
+    OP_PARTIAL,
+    OP_PIVOT,
+    OP_SQUARE,
     OP_L,
     OP_S,
     OP_T
@@ -93,11 +80,6 @@ module oyx_wht_factor
     logic [MacLanes-1:0] lanes;
   } tag_t;
 
-  typedef struct packed {
-    exact_t im;
-    exact_t re;
-  } exact_cplx_t;
-
   typedef enum logic [3:0] {
     F_IDLE,
     F_META,
@@ -106,6 +88,7 @@ module oyx_wht_factor
     F_FLOOR,
     F_PIVOT0,
     F_COLUMN,
+    F_DRAIN,
     F_DIAG_ROW,
     F_DIAG_WAIT,
     F_DIAG_LOW,
@@ -115,7 +98,7 @@ module oyx_wht_factor
 
   typedef enum logic [1:0] {
     A_P1,
-    A_DBASE,
+    A_PARTIAL,
     A_P,
     A_DONE
   } aphase_e;
@@ -135,9 +118,9 @@ module oyx_wht_factor
     return sum[PtrW-1:0];
   endfunction
 
-  function automatic logic [LenW-1:0] bit_length(logic [ExactW-1:0] value);
+  function automatic logic [LenW-1:0] bit_length(logic [31:0] value);
     bit_length = '0;
-    for (int b = 0; b < ExactW; b++) begin
+    for (int b = 0; b < 32; b++) begin
       if (value[b]) begin
         bit_length = LenW'(b + 1);
       end
@@ -149,77 +132,7 @@ module oyx_wht_factor
     return ((6'(m) * (6'(m) + 1'b1)) >> 1) + 6'(n);
   endfunction
 
-  // Entry (i, k) of the L store, k < i
-  function automatic logic [LIdxW-1:0] l_index(logic [IdxW-1:0] i, logic [IdxW-1:0] k);
-    if (k >= i) begin
-      return '0;
-    end
-    return LIdxW'(((6'(i) * (6'(i) - 1'b1)) >> 1) + 6'(k));
-  endfunction
-
-  // Half of a 25-bit operand for the 16-bit sample side
-  function automatic logic signed [15:0] half(logic signed [CoefW-1:0] value, logic hi);
-    logic signed [CoefW-HalfShift-1:0] top;
-    top = value[CoefW-1:HalfShift];
-    return hi ? 16'(top) : 16'({4'd0, value[HalfShift-1:0]});
-  endfunction
-
-  function automatic cplx16_t half_cplx(wx_t value, logic hi);
-    cplx16_t result;
-    result.re = half(CoefW'(value.re), hi);
-    result.im = half(CoefW'(value.im), hi);
-    return result;
-  endfunction
-
-  function automatic coef_t conj_coef(wx_t value);
-    coef_t result;
-    result.re = CoefW'(value.re);
-    result.im = -CoefW'(value.im);
-    return result;
-  endfunction
-
-  // sat_24(rnd(value, shift + 1)): drop shift bits, then round the last one away
-  function automatic logic signed [WxW-1:0] round_sat(logic signed [AccW-1:0] value,
-                                                      logic [ShiftW-1:0] shift);
-    logic signed [AccW-1:0] kept;
-    logic signed [WxW+2:0] rounded;
-    kept = value >>> shift;
-    if (kept > AccW'((1 << WxW) - 2)) begin
-      return WxW'((1 << (WxW - 1)) - 1);
-    end
-    if (kept < -AccW'((1 << WxW) + 1)) begin
-      return WxW'(1 << (WxW - 1));
-    end
-    rounded = ((WxW + 3)'(kept) + 1'b1) >>> 1;
-    return rounded[WxW-1:0];
-  endfunction
-
-  // Entry times 2^(2e), clamped where the clamp cannot change a saturated result
-  function automatic exact_t scale_entry(logic signed [31:0] value, logic [EW-1:0] e);
-    logic signed [ScaledW-1:0] wide;
-    wide = ScaledW'(value) <<< (2 * e);
-    if (wide > ScaledMax) begin
-      wide = ScaledMax;
-    end
-    if (wide < ScaledMin) begin
-      wide = ScaledMin;
-    end
-    return ExactW'(wide);
-  endfunction
-
-  function automatic logic [RowSumW-1:0] magnitude(logic signed [WxW-1:0] value);
-    return value[WxW-1] ? RowSumW'(-(WxW + 1)'(value)) : RowSumW'(value);
-  endfunction
-
-  // Carry-save step
-  function automatic exact_cplx_t csa_sum(exact_t a, exact_t b, exact_t c);
-    exact_cplx_t result;
-    result.re = a ^ b ^ c;
-    result.im = ((a & b) | (a & c) | (b & c)) << 1;
-    return result;
-  endfunction
-
-  // Control state
+  // PRB state
   fstate_e state_q;
   logic [PtrW-1:0] base_q;
   slot_t slot_q;
@@ -235,41 +148,47 @@ module oyx_wht_factor
   logic diag_rule_q;
   logic [RowSumW-1:0] wsum_q;
   logic [RowSumW-1:0] row_acc_q;
-  logic [LenW-1:0] wa_q;
 
   assign last_row = IdxW'(m_q - 1'b1);
 
-  // Covariance reads of the start: meta beat, then the diagonal
+  // Start reads: meta beat, then the diagonal
   logic scan_read;
-  logic [IdxW-1:0] scan_idx;
   logic [DimW-1:0] scan_issue_q;
-  logic [5:0] scan_entry_q;
   logic [IdxW-1:0] scan_got_q;
+  logic [1:0] scan_pos_q;
   logic scan_rd_q;
   logic meta_rd_q;
 
-  // Column in progress and its operation lists
+  // Column of L in progress
   logic [IdxW-1:0] col_q;
   aphase_e a_phase_q;
   logic [IdxW-1:0] a_row_q;
-  gphase_e s_phase_q;
-  gphase_e lrest_phase_q;
-  gphase_e t_phase_q;
-  logic lcrit_sent_q;
-  logic lcrit_done_q;
-  logic sq_sent_q;
-  logic a1_done_q;
+  gphase_e rest_phase_q;
+  logic crit_sent_q;
+  logic crit_done_q;
+  logic square_sent_q;
+  logic partial_done_q;
   logic [CountW-1:0] p_open_q;
-  logic [CountW-1:0] s_open_q;
-  logic diag_done_q;
+  logic [CountW-1:0] rest_open_q;
   logic has_next;
 
   assign has_next = (col_q != last_row);
 
-  // Pivot of the current column and of the next one
+  // Row of W in progress, at most one behind the column
+  logic [IdxW-1:0] wrow_q;
+  gphase_e s_phase_q;
+  gphase_e t_phase_q;
+  logic [CountW-1:0] s_open_q;
+  logic [CountW-1:0] t_open_q;
+  logic wdiag_done_q;
+  logic w_all_done_q;
+
+  // Pivots: current column, the previous one for the W row, and the next one
   logic [3:0] u_cur_q;
   logic [RsqW-1:0] y_cur_q;
   logic y_cur_valid_q;
+  logic [3:0] u_prev_q;
+  logic [RsqW-1:0] y_prev_q;
   logic [3:0] u_next_q;
   logic [RsqW-1:0] y_next_q;
   logic y_next_valid_q;
@@ -283,6 +202,16 @@ module oyx_wht_factor
 
   assign rsq_rsp = rsq_rsp_valid_i && (rsq_rsp_i.client == 2'(RsqClientWht));
 
+  logic w_on_col;
+  logic [3:0] u_w;
+  logic [RsqW-1:0] y_w;
+  logic y_w_valid;
+
+  assign w_on_col = (wrow_q == col_q);
+  assign u_w = w_on_col ? u_cur_q : u_prev_q;
+  assign y_w = w_on_col ? y_cur_q : y_prev_q;
+  assign y_w_valid = w_on_col ? y_cur_valid_q : 1'b1;
+
   // Operation being issued
   logic op_busy_q;
   op_e op_kind_q;
@@ -291,17 +220,72 @@ module oyx_wht_factor
   logic [IdxW-1:0] op_col_q;
   logic op_group_q;
   logic [IdxW-1:0] op_step_q;
+  logic [IdxW-1:0] op_step_first_q;
   logic [IdxW-1:0] op_step_last_q;
   logic [DimW-1:0] op_k_lo_q;
   logic [DimW-1:0] op_k_hi_q;
   logic [MacLanes-1:0] op_lanes_q;
   logic op_hi_q;
   logic op_issue;
+  logic issue_last;
+  logic issue_free;
 
-  // L store, row by row below the diagonal
-  wx_t l_q[LEntries];
+  assign mac_req_valid_o = op_busy_q;
+  assign op_issue = mac_req_valid_o && mac_req_ready_i;
+  assign issue_last = op_hi_q && (op_step_q == op_step_last_q);
+  assign issue_free = !op_busy_q || (op_issue && issue_last);
 
-  // Dispatch of the next operation
+  // Operations in flight; the delay line matches the MAC latency
+  tag_t push_tag;
+  tag_t dl_q[1:MacLatency];
+  tag_t r1_tag_q;
+  tag_t r2_tag_q;
+  logic inflight;
+  logic exact_valid;
+  logic pivot_valid;
+  logic row_sum_valid;
+
+  always_comb begin
+    inflight = op_busy_q || r1_tag_q.valid || r2_tag_q.valid || pivot_valid ||
+        (t_open_q != '0);
+    for (int s = 1; s <= MacLatency; s++) begin
+      inflight = inflight || dl_q[s].valid;
+    end
+  end
+
+  // Readiness of the column's and the row's operations
+  logic [IdxW:0] next_row;
+  logic [IdxW:0] rest_low_row;
+  logic [IdxW:0] rest_high_row;
+  logic crit_ready;
+  logic square_ready;
+  logic rest_ready;
+  logic w_open;
+  logic s_ready;
+  logic t_ready;
+  logic column_done;
+  logic w_row_done;
+  logic advance;
+
+  assign next_row = (IdxW + 1)'(col_q) + 1'b1;
+  assign rest_low_row = (IdxW + 1)'(col_q) + (IdxW + 1)'(2);
+  assign rest_high_row = (rest_low_row > 4'd4) ? rest_low_row : 4'd4;
+  assign crit_ready = has_next && !crit_sent_q && y_cur_valid_q && partial_done_q;
+  assign square_ready = has_next && crit_done_q && !square_sent_q;
+  assign rest_ready = y_cur_valid_q && (a_phase_q == A_DONE) && (p_open_q == '0) &&
+      (rest_phase_q != G_DONE);
+  assign w_open = !w_all_done_q && (wrow_q <= col_q) && !(pivot_done_q && indefinite_q);
+  assign s_ready = w_open && (s_phase_q != G_DONE);
+  assign t_ready = w_open && y_w_valid && (s_phase_q == G_DONE) && (s_open_q == '0) &&
+      (t_phase_q != G_DONE);
+  assign column_done = (a_phase_q == A_DONE) && (rest_phase_q == G_DONE) && (p_open_q == '0) &&
+      (rest_open_q == '0) && (!has_next || (square_sent_q && pivot_done_q));
+  assign w_row_done = (s_phase_q == G_DONE) && (t_phase_q == G_DONE) && (s_open_q == '0) &&
+      (t_open_q == '0) && wdiag_done_q && !w_all_done_q;
+  assign advance = (state_q == F_COLUMN) && has_next && column_done && !indefinite_q &&
+      (wrow_q >= col_q);
+
+  // Pick the next operation: the pivot chain first, then the column, then the W row
   logic dispatch;
   logic dispatch_dummy;
   op_e dispatch_kind;
@@ -314,48 +298,6 @@ module oyx_wht_factor
   logic [DimW-1:0] dispatch_k_lo;
   logic [DimW-1:0] dispatch_k_hi;
   logic [MacLanes-1:0] dispatch_lanes;
-
-  // Operations in flight: the delay line matches the MAC latency
-  tag_t push_tag;
-  tag_t dl_q[1:MacLatency];
-  tag_t r1_tag_q;
-  tag_t r2_tag_q;
-  logic pv1_valid_q;
-  logic tw_valid_q;
-  logic tsum_valid_q;
-  logic inflight;
-  logic lane_write;
-
-  always_comb begin
-    inflight = op_busy_q || r1_tag_q.valid || r2_tag_q.valid || pv1_valid_q || tw_valid_q ||
-        tsum_valid_q;
-    for (int s = 1; s <= MacLatency; s++) begin
-      inflight = inflight || dl_q[s].valid;
-    end
-  end
-
-  // Pick the next operation: the pivot chain first, then the column's sums, then W
-  logic column_drained;
-  logic lcrit_ready;
-  logic sq_ready;
-  logic lrest_ready;
-  logic t_ready;
-  logic [IdxW:0] next_row;
-  logic [IdxW:0] rest_low_row;
-  logic [IdxW:0] rest_high_row;
-
-  assign next_row = (IdxW + 1)'(col_q) + 1'b1;
-  assign rest_low_row = (IdxW + 1)'(col_q) + (IdxW + 1)'(2);
-  assign rest_high_row = (rest_low_row > 4'd4) ? rest_low_row : 4'd4;
-  assign lcrit_ready = has_next && !lcrit_sent_q && y_cur_valid_q && a1_done_q;
-  assign sq_ready = has_next && lcrit_done_q && !sq_sent_q;
-  assign lrest_ready = y_cur_valid_q && (a_phase_q == A_DONE) && (p_open_q == '0) &&
-      (lrest_phase_q != G_DONE);
-  assign t_ready = y_cur_valid_q && (s_phase_q == G_DONE) && (s_open_q == '0) &&
-      (t_phase_q != G_DONE);
-  assign column_drained = (a_phase_q == A_DONE) && (s_phase_q == G_DONE) &&
-      (lrest_phase_q == G_DONE) && (t_phase_q == G_DONE) && (!has_next || sq_sent_q) &&
-      !inflight && diag_done_q && (!has_next || pivot_done_q);
 
   always_comb begin
     dispatch = 1'b0;
@@ -370,57 +312,57 @@ module oyx_wht_factor
     dispatch_k_lo = '0;
     dispatch_k_hi = DimW'(col_q);
     dispatch_lanes = '0;
-    if (!op_busy_q && !clear_i) begin
+    if (issue_free && !clear_i) begin
       unique case (state_q)
         F_PIVOT0, F_DIAG_ROW: begin
-          if (state_q == F_DIAG_ROW || !pivot_done_q) begin
-            dispatch = (state_q == F_DIAG_ROW) || !inflight;
-          end
+          dispatch = !op_busy_q && ((state_q == F_DIAG_ROW) || (!pivot_done_q && !inflight));
           dispatch_dummy = 1'b1;
-          dispatch_kind = OP_DPIVOT;
+          dispatch_kind = OP_PIVOT;
           dispatch_row = col_q;
         end
         F_COLUMN: begin
-          if (lcrit_ready) begin
+          if (crit_ready) begin
             dispatch = 1'b1;
             dispatch_kind = OP_L;
             dispatch_crit = 1'b1;
             dispatch_group = next_row[2];
             dispatch_lanes = MacLanes'(1) << next_row[1:0];
-          end else if (sq_ready) begin
+          end else if (square_ready) begin
             dispatch = 1'b1;
-            dispatch_kind = OP_SQ;
+            dispatch_kind = OP_SQUARE;
             dispatch_row = next_row[IdxW-1:0];
             dispatch_step = IdxW'(col_q[2]);
             dispatch_step_last = IdxW'(col_q[2]);
             dispatch_k_lo = DimW'(col_q);
             dispatch_k_hi = DimW'(col_q) + 1'b1;
           end else if (a_phase_q != A_DONE) begin
-            dispatch = 1'b1;
+            dispatch = (col_q != '0) || !op_busy_q;
             dispatch_dummy = (col_q == '0);
-            dispatch_kind = (a_phase_q == A_DBASE) ? OP_DBASE : OP_P;
+            dispatch_kind = (a_phase_q == A_PARTIAL) ? OP_PARTIAL : OP_P;
             dispatch_row = (a_phase_q == A_P) ? a_row_q : next_row[IdxW-1:0];
             dispatch_step_last = IdxW'((col_q - 1'b1) >> 2);
-          end else if (s_phase_q != G_DONE) begin
-            dispatch = 1'b1;
-            dispatch_kind = OP_S;
-            dispatch_row = col_q;
-            dispatch_group = (s_phase_q == G_HIGH);
-            dispatch_step = (s_phase_q == G_HIGH) ? IdxW'(4) : '0;
-            dispatch_step_last = col_q - 1'b1;
-          end else if (lrest_ready) begin
+          end else if (rest_ready) begin
             dispatch = 1'b1;
             dispatch_kind = OP_L;
-            dispatch_group = (lrest_phase_q == G_HIGH);
+            dispatch_group = (rest_phase_q == G_HIGH);
             for (int l = 0; l < MacLanes; l++) begin
               logic [IdxW:0] row;
               row = (IdxW + 1)'({dispatch_group, 2'(l)});
               dispatch_lanes[l] = (row >= rest_low_row) && (row < (IdxW + 1)'(m_q));
             end
+          end else if (s_ready) begin
+            dispatch = 1'b1;
+            dispatch_kind = OP_S;
+            dispatch_row = wrow_q;
+            dispatch_col = wrow_q;
+            dispatch_group = (s_phase_q == G_HIGH);
+            dispatch_step = (s_phase_q == G_HIGH) ? IdxW'(4) : '0;
+            dispatch_step_last = wrow_q - 1'b1;
           end else if (t_ready) begin
             dispatch = 1'b1;
             dispatch_kind = OP_T;
-            dispatch_row = col_q;
+            dispatch_row = wrow_q;
+            dispatch_col = wrow_q;
             dispatch_group = (t_phase_q == G_HIGH);
           end
         end
@@ -431,60 +373,37 @@ module oyx_wht_factor
   end
 
   // Issue walker
-  logic issue_last;
-
-  assign mac_req_valid_o = op_busy_q;
-  assign op_issue = mac_req_valid_o && mac_req_ready_i;
-  assign issue_last = op_hi_q && (op_step_q == op_step_last_q);
-
-  always_comb begin
-    wx_t row_entry;
-    mac_req_o = '0;
-    mac_req_o.first = !op_hi_q && (op_step_q == ((op_kind_q == OP_S && op_group_q) ?
-        IdxW'(4) : (op_kind_q == OP_SQ) ? op_step_last_q : '0));
-    mac_req_o.last = issue_last;
-    mac_req_o.hi = op_hi_q;
-    mac_req_o.coef_src = COEF_IMM;
-    mac_req_o.waddr = {w_q.idx, op_step_q, op_group_q};
-    row_entry = l_q[l_index(op_col_q, op_step_q)];
-    unique case (op_kind_q)
-      OP_L: begin
-        mac_req_o.lanes = op_lanes_q;
-        for (int l = 0; l < MacLanes; l++) begin
-          mac_req_o.sample[l] = half_cplx(l_q[l_index({op_group_q, 2'(l)}, op_col_q)], op_hi_q);
-          mac_req_o.coef_imm[l].re = CoefW'({1'b0, y_cur_q});
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      op_busy_q <= 1'b0;
+    end else if (clear_i) begin
+      op_busy_q <= 1'b0;
+    end else begin
+      if (op_issue) begin
+        op_hi_q <= !op_hi_q;
+        if (op_hi_q) begin
+          op_step_q <= op_step_q + 1'b1;
+        end
+        if (issue_last) begin
+          op_busy_q <= 1'b0;
         end
       end
-      OP_S: begin
-        mac_req_o.coef_src = COEF_LANES;
-        for (int l = 0; l < MacLanes; l++) begin
-          mac_req_o.lanes[l] = ({1'b0, op_group_q, 2'(l)} <= DimW'(op_step_q));
-          mac_req_o.sample[l] = half_cplx(row_entry, op_hi_q);
-        end
+      if (dispatch && !dispatch_dummy) begin
+        op_busy_q       <= 1'b1;
+        op_kind_q       <= dispatch_kind;
+        op_crit_q       <= dispatch_crit;
+        op_row_q        <= dispatch_row;
+        op_col_q        <= dispatch_col;
+        op_group_q      <= dispatch_group;
+        op_step_q       <= dispatch_step;
+        op_step_first_q <= dispatch_step;
+        op_step_last_q  <= dispatch_step_last;
+        op_k_lo_q       <= dispatch_k_lo;
+        op_k_hi_q       <= dispatch_k_hi;
+        op_lanes_q      <= dispatch_lanes;
+        op_hi_q         <= 1'b0;
       end
-      OP_T: begin
-        mac_req_o.coef_src = COEF_LANES;
-        mac_req_o.waddr = {w_q.idx, op_col_q, op_group_q};
-        for (int l = 0; l < MacLanes; l++) begin
-          mac_req_o.lanes[l] = ({1'b0, op_group_q, 2'(l)} < DimW'(op_col_q));
-          mac_req_o.sample[l].re = half(CoefW'({1'b0, y_cur_q}), op_hi_q);
-        end
-      end
-      default: begin
-        // Sums over k, lane l taking k = 4 step + l
-        for (int l = 0; l < MacLanes; l++) begin
-          logic [DimW-1:0] k;
-          wx_t a;
-          wx_t b;
-          k = {1'b0, op_step_q[0], 2'(l)};
-          a = l_q[l_index(op_row_q, IdxW'(k))];
-          b = (op_kind_q == OP_P) ? l_q[l_index(op_col_q, IdxW'(k))] : a;
-          mac_req_o.lanes[l] = (k >= op_k_lo_q) && (k < op_k_hi_q);
-          mac_req_o.sample[l] = half_cplx(a, op_hi_q);
-          mac_req_o.coef_imm[l] = conj_coef(b);
-        end
-      end
-    endcase
+    end
   end
 
   // Tag of an operation once its last issue is granted, or at once without issues
@@ -509,57 +428,87 @@ module oyx_wht_factor
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      op_busy_q <= 1'b0;
       for (int s = 1; s <= MacLatency; s++) begin
         dl_q[s] <= '0;
       end
+      r1_tag_q <= '0;
+      r2_tag_q <= '0;
     end else if (clear_i) begin
-      op_busy_q <= 1'b0;
       for (int s = 1; s <= MacLatency; s++) begin
         dl_q[s] <= '0;
       end
+      r1_tag_q <= '0;
+      r2_tag_q <= '0;
     end else begin
       dl_q[1] <= push_tag;
       for (int s = 2; s <= MacLatency; s++) begin
         dl_q[s] <= dl_q[s-1];
       end
-      if (op_issue) begin
-        op_hi_q <= !op_hi_q;
-        if (op_hi_q) begin
-          op_step_q <= op_step_q + 1'b1;
-        end
-        if (issue_last) begin
-          op_busy_q <= 1'b0;
-        end
-      end
-      if (dispatch && !dispatch_dummy) begin
-        op_busy_q      <= 1'b1;
-        op_kind_q      <= dispatch_kind;
-        op_crit_q      <= dispatch_crit;
-        op_row_q       <= dispatch_row;
-        op_col_q       <= dispatch_col;
-        op_group_q     <= dispatch_group;
-        op_step_q      <= dispatch_step;
-        op_step_last_q <= dispatch_step_last;
-        op_k_lo_q      <= dispatch_k_lo;
-        op_k_hi_q      <= dispatch_k_hi;
-        op_lanes_q     <= dispatch_lanes;
-        op_hi_q        <= 1'b0;
-      end
+      r1_tag_q <= (dl_q[MacLatency].kind inside {OP_P, OP_PARTIAL, OP_PIVOT, OP_SQUARE}) ?
+          dl_q[MacLatency] : '0;
+      r2_tag_q <= r1_tag_q;
     end
   end
 
-  // Covariance reads: the start's reads, then each sum's own entry three cycles after its issue
+  // L store and issue fields
+  tag_t rsp_tag;
+  wx_t [MacLanes-1:0] lane_word;
+  wx_t exact_word;
+  logic l_write;
+  logic s_write;
+  logic t_write;
+  logic p_write;
+  logic lane_write;
+
+  assign rsp_tag = dl_q[MacLatency];
+  assign l_write = rsp_tag.valid && (rsp_tag.kind == OP_L);
+  assign s_write = rsp_tag.valid && (rsp_tag.kind == OP_S);
+  assign t_write = rsp_tag.valid && (rsp_tag.kind == OP_T);
+  assign p_write = exact_valid && (r2_tag_q.kind == OP_P);
+  assign lane_write = s_write || t_write;
+
+  oyx_wht_factor_issue u_issue (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .product_i   (op_kind_q == OP_L),
+      .forward_i   (op_kind_q == OP_S),
+      .inverse_i   (op_kind_q == OP_T),
+      .cross_i     (op_kind_q == OP_P),
+      .row_i       (op_row_q),
+      .col_i       (op_col_q),
+      .group_i     (op_group_q),
+      .step_i      (op_step_q),
+      .hi_i        (op_hi_q),
+      .first_i     (!op_hi_q && (op_step_q == op_step_first_q)),
+      .last_i      (issue_last),
+      .lanes_i     (op_lanes_q),
+      .k_lo_i      (op_k_lo_q),
+      .k_hi_i      (op_k_hi_q),
+      .y_product_i (y_cur_q),
+      .y_inverse_i (y_w),
+      .widx_i      (w_q.idx),
+      .req_o       (mac_req_o),
+      .lane_we_i   (l_write),
+      .lane_lanes_i(rsp_tag.lanes),
+      .lane_group_i(rsp_tag.group),
+      .lane_col_i  (rsp_tag.col),
+      .lane_word_i (lane_word),
+      .sum_we_i    (p_write),
+      .sum_row_i   (r2_tag_q.row),
+      .sum_col_i   (r2_tag_q.col),
+      .sum_word_i  (exact_word)
+  );
+
+  // Covariance reads: the start's, then each sum's own entry three cycles after its issue
   tag_t read_tag;
+  tag_t addend_tag;
   logic [5:0] read_entry;
-  logic [5:0] scaled_entry;
-  logic [1:0] scaled_pos;
-  logic signed [31:0] entry_re;
-  logic signed [31:0] entry_im;
+  logic [5:0] addend_entry;
+  logic addend_read;
 
   assign read_tag = dl_q[MacLatency-2];
+  assign addend_tag = dl_q[MacLatency-1];
   assign scan_read = (state_q == F_SCAN) && (scan_issue_q < m_q);
-  assign scan_idx = IdxW'(scan_issue_q);
 
   always_comb begin
     read_entry = '0;
@@ -568,9 +517,8 @@ module oyx_wht_factor
       fread_valid_o = !meta_rd_q;
     end else if (scan_read) begin
       fread_valid_o = 1'b1;
-      read_entry = tri_index(scan_idx, scan_idx);
-    end else if (read_tag.valid &&
-                 (read_tag.kind == OP_P || read_tag.kind == OP_DBASE || read_tag.kind == OP_DPIVOT)) begin
+      read_entry = tri_index(IdxW'(scan_issue_q), IdxW'(scan_issue_q));
+    end else if (read_tag.valid && (read_tag.kind inside {OP_P, OP_PARTIAL, OP_PIVOT})) begin
       fread_valid_o = 1'b1;
       read_entry = (read_tag.kind == OP_P) ? tri_index(read_tag.row, read_tag.col) :
           tri_index(read_tag.row, read_tag.row);
@@ -578,198 +526,74 @@ module oyx_wht_factor
   end
 
   assign fread_ptr_o = ring_add(base_q, PtrW'(read_entry >> 2));
+  assign addend_entry = (addend_tag.kind == OP_P) ? tri_index(addend_tag.row, addend_tag.col) :
+      tri_index(addend_tag.row, addend_tag.row);
+  assign addend_read = addend_tag.valid && (addend_tag.kind inside {OP_P, OP_PARTIAL, OP_PIVOT,
+                                                                   OP_SQUARE});
 
-  // Scaled entry of the sum arriving next cycle
-  tag_t scale_tag;
-  exact_cplx_t addend_q;
-
-  assign scale_tag = dl_q[MacLatency-1];
-  assign scaled_entry = (scale_tag.kind == OP_P) ? tri_index(scale_tag.row, scale_tag.col) :
-      tri_index(scale_tag.row, scale_tag.row);
-  assign scaled_pos = scaled_entry[1:0];
-  assign entry_re = fread_data_i.data[64*scaled_pos+:32];
-  assign entry_im = fread_data_i.data[64*scaled_pos+32+:32];
-
-  exact_t dbase_q;
-
-  always_ff @(posedge clk_i) begin
-    if (scan_read) begin
-      scan_entry_q <= tri_index(scan_idx, scan_idx);
-    end
-    if (scale_tag.valid) begin
-      addend_q.re <= (scale_tag.kind == OP_SQ) ? dbase_q : scale_entry(entry_re, e_q);
-      addend_q.im <= (scale_tag.kind == OP_P) ? scale_entry(entry_im, e_q) : '0;
-    end
-  end
-
-  // Lane sums of the operation due now
-  tag_t rsp_tag;
-  logic own_rsp;
+  // Sums, roundings and pivots
+  logic pivot_indefinite;
+  logic pivot_floored;
+  logic [3:0] pivot_u;
+  logic [RsqW-1:0] pivot_f;
+  logic [RowSumW-1:0] row_sum;
   acc_t [MacLanes-1:0] sums;
 
-  assign rsp_tag = dl_q[MacLatency];
-  assign own_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientFactor));
+  assign sums = rsp_tag.dummy ? '0 : mac_rsp_i.lane_sums;
 
-  always_comb begin
-    sums = mac_rsp_i.lane_sums;
-    if (rsp_tag.dummy) begin
-      sums = '0;
-    end
-  end
-
-  // Sums over k: addend minus the four lanes in carry-save form, then the low half
-  exact_cplx_t cs_re;
-  exact_cplx_t cs_im;
-  logic [ChunkW:0] low_re;
-  logic [ChunkW:0] low_im;
-  logic is_sum;
-
-  assign is_sum = rsp_tag.valid && (rsp_tag.kind inside {OP_P, OP_DBASE, OP_DPIVOT, OP_SQ});
-
-  function automatic exact_cplx_t reduce(exact_t addend, exact_t l0, exact_t l1, exact_t l2,
-                                         exact_t l3);
-    exact_cplx_t first;
-    exact_cplx_t second;
-    exact_cplx_t third;
-    exact_cplx_t fourth;
-    first  = csa_sum(addend, ~l0, ~l1);
-    second = csa_sum(~l2, ~l3, ExactW'(4));
-    third  = csa_sum(first.re, first.im, second.re);
-    fourth = csa_sum(third.re, third.im, second.im);
-    return fourth;
-  endfunction
-
-  assign cs_re = reduce(addend_q.re, ExactW'(sums[0].re), ExactW'(sums[1].re), ExactW'(sums[2].re),
-                        ExactW'(sums[3].re));
-  assign cs_im = reduce(addend_q.im, ExactW'(sums[0].im), ExactW'(sums[1].im), ExactW'(sums[2].im),
-                        ExactW'(sums[3].im));
-  assign low_re = (ChunkW + 1)'(cs_re.re[ChunkW-1:0]) + (ChunkW + 1)'(cs_re.im[ChunkW-1:0]);
-  assign low_im = (ChunkW + 1)'(cs_im.re[ChunkW-1:0]) + (ChunkW + 1)'(cs_im.im[ChunkW-1:0]);
-
-  logic [ChunkW:0] r1_low_re_q;
-  logic [ChunkW:0] r1_low_im_q;
-  logic [ChunkW-1:0] r1_high_re_q[2];
-  logic [ChunkW-1:0] r1_high_im_q[2];
-  exact_cplx_t exact_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      r1_tag_q <= '0;
-      r2_tag_q <= '0;
-    end else if (clear_i) begin
-      r1_tag_q <= '0;
-      r2_tag_q <= '0;
-    end else begin
-      r1_tag_q <= is_sum ? rsp_tag : '0;
-      r2_tag_q <= r1_tag_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (is_sum) begin
-      r1_low_re_q <= low_re;
-      r1_low_im_q <= low_im;
-      r1_high_re_q[0] <= cs_re.re[ExactW-1:ChunkW];
-      r1_high_re_q[1] <= cs_re.im[ExactW-1:ChunkW];
-      r1_high_im_q[0] <= cs_im.re[ExactW-1:ChunkW];
-      r1_high_im_q[1] <= cs_im.im[ExactW-1:ChunkW];
-    end
-    if (r1_tag_q.valid) begin
-      exact_q.re <= {r1_high_re_q[0] + r1_high_re_q[1] + ChunkW'(r1_low_re_q[ChunkW]),
-                     r1_low_re_q[ChunkW-1:0]};
-      exact_q.im <= {r1_high_im_q[0] + r1_high_im_q[1] + ChunkW'(r1_low_im_q[ChunkW]),
-                     r1_low_im_q[ChunkW-1:0]};
-    end
-  end
-
-  // Results of the exact sums
-  logic [ShiftW-1:0] sum_shift;
-  wx_t p_word;
-  logic p_write;
-  logic dbase_write;
-  logic pivot_in;
-
-  assign sum_shift = ShiftW'(5'd23 - 5'(u_cur_q));
-  assign p_word.re = round_sat(AccW'(exact_q.re), sum_shift);
-  assign p_word.im = round_sat(AccW'(exact_q.im), sum_shift);
-  assign p_write = r2_tag_q.valid && (r2_tag_q.kind == OP_P);
-  assign dbase_write = r2_tag_q.valid && (r2_tag_q.kind == OP_DBASE);
-  assign pivot_in = r2_tag_q.valid && (r2_tag_q.kind == OP_DPIVOT || r2_tag_q.kind == OP_SQ);
-
-  always_ff @(posedge clk_i) begin
-    if (dbase_write) begin
-      dbase_q <= exact_q.re;
-    end
-  end
-
-  // Lane results of the L, S and T products
-  wx_t lane_word[MacLanes];
-  logic [ShiftW-1:0] lane_shift;
-  logic lane_invert;
-  logic l_write;
-  logic s_write;
-  logic t_write;
-
-  assign lane_shift = (rsp_tag.kind == OP_S) ? sum_shift : ProductShift;
-  assign lane_invert = (rsp_tag.kind == OP_T);
-  assign l_write = rsp_tag.valid && (rsp_tag.kind == OP_L);
-  assign s_write = rsp_tag.valid && (rsp_tag.kind == OP_S);
-  assign t_write = rsp_tag.valid && (rsp_tag.kind == OP_T);
-  assign lane_write = s_write || t_write;
-
-  always_comb begin
-    for (int l = 0; l < MacLanes; l++) begin
-      logic signed [AccW-1:0] re;
-      logic signed [AccW-1:0] im;
-      re = lane_invert ? ~sums[l].re : sums[l].re;
-      im = lane_invert ? ~sums[l].im : sums[l].im;
-      lane_word[l].re = round_sat(re, lane_shift);
-      lane_word[l].im = round_sat(im, lane_shift);
-    end
-  end
-
-  // L store writes: product lanes by row, exact sums by entry
-  for (genvar i = 1; i < MaxM; i++) begin : gen_l_row
-    for (genvar k = 0; k < i; k++) begin : gen_l_col
-      localparam int unsigned Entry = i * (i - 1) / 2 + k;
-      localparam int unsigned Lane = i % MacLanes;
-      logic from_lane;
-      logic from_sum;
-      assign from_lane = l_write && rsp_tag.lanes[Lane] && (rsp_tag.group == 1'(i / MacLanes)) &&
-          (rsp_tag.col == IdxW'(k));
-      assign from_sum = p_write && (r2_tag_q.row == IdxW'(i)) && (r2_tag_q.col == IdxW'(k));
-      always_ff @(posedge clk_i) begin
-        if (from_lane) begin
-          l_q[Entry] <= lane_word[Lane];
-        end else if (from_sum) begin
-          l_q[Entry] <= p_word;
-        end
-      end
-    end
-  end
+  oyx_wht_factor_sums u_sums (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (clear_i),
+      .addend_valid_i    (addend_read),
+      .addend_partial_i  (addend_tag.kind == OP_SQUARE),
+      .addend_complex_i  (addend_tag.kind == OP_P),
+      .entry_re_i        (fread_data_i.data[64*addend_entry[1:0]+:32]),
+      .entry_im_i        (fread_data_i.data[64*addend_entry[1:0]+32+:32]),
+      .e_i               (e_q),
+      .sums_valid_i      (rsp_tag.valid),
+      .sums_exact_i      (rsp_tag.kind inside {OP_P, OP_PARTIAL, OP_PIVOT, OP_SQUARE}),
+      .sums_i            (sums),
+      .lane_shift_i      ((rsp_tag.kind == OP_S) ? 5'(5'd23 - 5'(u_w)) : ProductShift),
+      .lane_invert_i     (rsp_tag.kind == OP_T),
+      .lane_word_o       (lane_word),
+      .exact_valid_o     (exact_valid),
+      .exact_shift_i     (5'(5'd23 - 5'(u_cur_q))),
+      .exact_word_o      (exact_word),
+      .partial_load_i    (r2_tag_q.kind == OP_PARTIAL),
+      .pivot_load_i      (r2_tag_q.kind inside {OP_PIVOT, OP_SQUARE}),
+      .fl_i              (fl_q),
+      .diag_rule_i       (diag_rule_q),
+      .pivot_valid_o     (pivot_valid),
+      .pivot_indefinite_o(pivot_indefinite),
+      .pivot_floored_o   (pivot_floored),
+      .pivot_u_o         (pivot_u),
+      .pivot_f_o         (pivot_f),
+      .row_valid_i       (t_write),
+      .row_lanes_i       (w_wmask_o),
+      .row_word_i        (w_wdata_o),
+      .row_sum_valid_o   (row_sum_valid),
+      .row_sum_o         (row_sum)
+  );
 
   // Diagonal W word of a pivot
-  logic [IdxW:0] diag_shift;
+  logic [RsqW-1:0] diag_y;
+  logic [3:0] diag_u;
   logic [RsqW:0] diag_kept;
   logic [RsqW:0] diag_rounded;
   logic signed [WxW-1:0] diag_word;
-  logic [RsqW-1:0] diag_y;
-  logic [3:0] diag_u;
+  logic diag_write;
 
-  assign diag_y = (state_q == F_COLUMN) ? y_cur_q : y_next_q;
-  assign diag_u = (state_q == F_COLUMN) ? u_cur_q : u_next_q;
-  assign diag_shift = (IdxW + 1)'(4'd11 - diag_u);
-  assign diag_kept = (RsqW + 1)'(diag_y) >> diag_shift;
+  assign diag_y = (state_q == F_COLUMN) ? y_w : y_next_q;
+  assign diag_u = (state_q == F_COLUMN) ? u_w : u_next_q;
+  assign diag_kept = (RsqW + 1)'(diag_y) >> (4'd11 - diag_u);
   assign diag_rounded = (diag_kept + 1'b1) >> 1;
   assign diag_word = (diag_rounded > (RsqW + 1)'((1 << (WxW - 1)) - 1)) ?
       WxW'((1 << (WxW - 1)) - 1) : WxW'(diag_rounded);
+  assign diag_write = ((state_q == F_COLUMN) && w_open && y_w_valid && !wdiag_done_q &&
+                       !lane_write) || (state_q == F_DIAG_LOW) || (state_q == F_DIAG_HIGH);
 
-  // W store writes: S and T lanes as they arrive, the diagonal in a free cycle
-  logic diag_write;
-
-  assign diag_write = ((state_q == F_COLUMN) && y_cur_valid_q && !diag_done_q && !lane_write) ||
-      (state_q == F_DIAG_LOW) || (state_q == F_DIAG_HIGH);
-
+  // W store writes: S and T lanes as they arrive, a diagonal in a free cycle
   always_comb begin
     logic [IdxW-1:0] row;
     logic group;
@@ -786,17 +610,13 @@ module oyx_wht_factor
       end
     end else if (diag_write) begin
       w_we_o = 1'b1;
-      row = col_q;
-      group = (state_q == F_COLUMN) ? col_q[2] : (state_q == F_DIAG_HIGH);
+      row = (state_q == F_COLUMN) ? wrow_q : col_q;
+      group = (state_q == F_COLUMN) ? wrow_q[2] : (state_q == F_DIAG_HIGH);
       for (int l = 0; l < MacLanes; l++) begin
         logic [IdxW-1:0] column;
         column = {group, 2'(l)};
-        if (state_q == F_COLUMN) begin
-          w_wmask_o[l] = (column == col_q);
-        end else begin
-          w_wmask_o[l] = (column <= col_q);
-        end
-        if (column == col_q) begin
+        w_wmask_o[l] = (state_q == F_COLUMN) ? (column == row) : (column <= row);
+        if (column == row) begin
           w_wdata_o[l].re = diag_word;
         end
       end
@@ -804,75 +624,7 @@ module oyx_wht_factor
     w_waddr_o = {w_q.idx, row, group};
   end
 
-  // Row sums of W: T lanes, then their magnitudes, then the row
-  wword_t tw_q;
-  logic [MacLanes-1:0] tw_lanes_q;
-  logic [RowSumW-1:0] tsum_q;
-  logic [RowSumW-1:0] tsum;
-
-  always_comb begin
-    tsum = '0;
-    for (int l = 0; l < MacLanes; l++) begin
-      if (tw_lanes_q[l]) begin
-        tsum = tsum + magnitude(tw_q[l].re) + magnitude(tw_q[l].im);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tw_valid_q   <= 1'b0;
-      tsum_valid_q <= 1'b0;
-    end else if (clear_i) begin
-      tw_valid_q   <= 1'b0;
-      tsum_valid_q <= 1'b0;
-    end else begin
-      tw_valid_q   <= t_write;
-      tsum_valid_q <= tw_valid_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (t_write) begin
-      tw_q <= w_wdata_o;
-      tw_lanes_q <= w_wmask_o;
-    end
-    if (tw_valid_q) begin
-      tsum_q <= tsum;
-    end
-  end
-
-  // Pivot: floor the exact D, then find its shift and the RSQRT input
-  logic [PivotW-1:0] pv1_d_q;
-  logic pv1_floored_q;
-  logic pv1_indefinite_q;
-  logic signed [ExactW-1:0] fl_exact;
-  logic [LenW-1:0] pivot_len;
-  logic [3:0] pivot_u;
-  logic [RsqW-1:0] pivot_f;
-
-  assign fl_exact = ExactW'(fl_q);
-  assign pivot_len = bit_length(ExactW'(pv1_d_q));
-  assign pivot_u = 4'((7'd48 - 7'(pivot_len)) >> 1);
-  assign pivot_f = RsqW'(pv1_d_q >> (5'd24 - {pivot_u, 1'b0}));
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pv1_valid_q <= 1'b0;
-    end else begin
-      pv1_valid_q <= pivot_in && !clear_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pivot_in) begin
-      pv1_indefinite_q <= !diag_rule_q && (exact_q.re < -fl_exact);
-      pv1_floored_q <= (exact_q.re < fl_exact);
-      pv1_d_q <= (exact_q.re < fl_exact) ? PivotW'(fl_q) : PivotW'(exact_q.re);
-    end
-  end
-
-  // Main control
+  // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q <= F_IDLE;
@@ -885,20 +637,24 @@ module oyx_wht_factor
       rsq_for_next_q <= 1'b0;
       y_cur_valid_q <= 1'b0;
       y_next_valid_q <= 1'b0;
-      diag_done_q <= 1'b0;
       a_phase_q <= A_DONE;
+      rest_phase_q <= G_DONE;
       s_phase_q <= G_DONE;
-      lrest_phase_q <= G_DONE;
       t_phase_q <= G_DONE;
-      lcrit_sent_q <= 1'b0;
-      lcrit_done_q <= 1'b0;
-      sq_sent_q <= 1'b0;
-      a1_done_q <= 1'b0;
+      crit_sent_q <= 1'b0;
+      crit_done_q <= 1'b0;
+      square_sent_q <= 1'b0;
+      partial_done_q <= 1'b0;
       p_open_q <= '0;
+      rest_open_q <= '0;
       s_open_q <= '0;
+      t_open_q <= '0;
+      wdiag_done_q <= 1'b0;
+      w_all_done_q <= 1'b0;
+      wrow_q <= '0;
+      col_q <= '0;
       row_acc_q <= '0;
       wsum_q <= '0;
-      col_q <= '0;
       mode_q <= MODE_ZERO;
       floored_q <= 1'b0;
       diag_rule_q <= 1'b0;
@@ -916,20 +672,24 @@ module oyx_wht_factor
       rsq_for_next_q <= 1'b0;
       y_cur_valid_q <= 1'b0;
       y_next_valid_q <= 1'b0;
-      diag_done_q <= 1'b0;
       a_phase_q <= A_DONE;
+      rest_phase_q <= G_DONE;
       s_phase_q <= G_DONE;
-      lrest_phase_q <= G_DONE;
       t_phase_q <= G_DONE;
-      lcrit_sent_q <= 1'b0;
-      lcrit_done_q <= 1'b0;
-      sq_sent_q <= 1'b0;
-      a1_done_q <= 1'b0;
+      crit_sent_q <= 1'b0;
+      crit_done_q <= 1'b0;
+      square_sent_q <= 1'b0;
+      partial_done_q <= 1'b0;
       p_open_q <= '0;
+      rest_open_q <= '0;
       s_open_q <= '0;
+      t_open_q <= '0;
+      wdiag_done_q <= 1'b0;
+      w_all_done_q <= 1'b0;
+      wrow_q <= '0;
+      col_q <= '0;
       row_acc_q <= '0;
       wsum_q <= '0;
-      col_q <= '0;
       mode_q <= MODE_ZERO;
       floored_q <= 1'b0;
       diag_rule_q <= 1'b0;
@@ -939,17 +699,20 @@ module oyx_wht_factor
     end else begin
       meta_rd_q <= (state_q == F_META) && !meta_rd_q;
       scan_rd_q <= scan_read;
+      if (scan_read) begin
+        scan_pos_q <= tri_index(IdxW'(scan_issue_q), IdxW'(scan_issue_q)) & 6'd3;
+      end
 
-      // Pivot pipeline: shift, RSQRT input and request
-      if (pv1_valid_q) begin
+      // Pivot out: request its RSQRT unless R is indefinite
+      if (pivot_valid) begin
         pivot_done_q <= 1'b1;
-        indefinite_q <= pv1_indefinite_q;
+        indefinite_q <= pivot_indefinite;
         u_next_q <= pivot_u;
         rsq_x_q <= pivot_f;
-        if (!pv1_indefinite_q) begin
-          rsq_pending_q <= 1'b1;
+        if (!pivot_indefinite) begin
+          rsq_pending_q  <= 1'b1;
           rsq_for_next_q <= 1'b1;
-          if (pv1_floored_q && !diag_rule_q) begin
+          if (pivot_floored && !diag_rule_q) begin
             floored_q <= 1'b1;
           end
         end
@@ -969,52 +732,71 @@ module oyx_wht_factor
         end
       end
 
-      // Dispatch bookkeeping of the column
+      // Walk the operation lists as they are dispatched
       if (dispatch && state_q == F_COLUMN) begin
-        if (dispatch_kind == OP_L && dispatch_crit) begin
-          lcrit_sent_q <= 1'b1;
-        end else if (dispatch_kind == OP_SQ) begin
-          sq_sent_q <= 1'b1;
-        end else if (dispatch_kind == OP_P || dispatch_kind == OP_DBASE) begin
-          unique case (a_phase_q)
-            A_P1: a_phase_q <= A_DBASE;
-            A_DBASE: begin
-              a_phase_q <= (DimW'(col_q) + DimW'(2) <= DimW'(last_row)) ? A_P : A_DONE;
-              a_row_q <= col_q + 2'd2;
+        unique case (dispatch_kind)
+          OP_L: begin
+            if (dispatch_crit) begin
+              crit_sent_q <= 1'b1;
+            end else begin
+              rest_phase_q <= (rest_phase_q == G_LOW && rest_high_row < (IdxW + 1)'(m_q)) ?
+                  G_HIGH : G_DONE;
             end
-            default: begin
-              if (a_row_q == last_row) begin
-                a_phase_q <= A_DONE;
+          end
+          OP_SQUARE: square_sent_q <= 1'b1;
+          OP_S: s_phase_q <= (s_phase_q == G_LOW && wrow_q > 3'd4) ? G_HIGH : G_DONE;
+          OP_T: t_phase_q <= (t_phase_q == G_LOW && wrow_q > 3'd4) ? G_HIGH : G_DONE;
+          default: begin
+            unique case (a_phase_q)
+              A_P1: a_phase_q <= A_PARTIAL;
+              A_PARTIAL: begin
+                a_phase_q <= (DimW'(col_q) + DimW'(2) <= DimW'(last_row)) ? A_P : A_DONE;
+                a_row_q <= col_q + 2'd2;
               end
-              a_row_q <= a_row_q + 1'b1;
-            end
-          endcase
-        end else if (dispatch_kind == OP_S) begin
-          s_phase_q <= (s_phase_q == G_LOW && col_q > 3'd4) ? G_HIGH : G_DONE;
-        end else if (dispatch_kind == OP_L) begin
-          lrest_phase_q <= (lrest_phase_q == G_LOW && rest_high_row < (IdxW + 1)'(m_q)) ?
-              G_HIGH : G_DONE;
-        end else if (dispatch_kind == OP_T) begin
-          t_phase_q <= (t_phase_q == G_LOW && col_q > 3'd4) ? G_HIGH : G_DONE;
-        end
+              default: begin
+                if (a_row_q == last_row) begin
+                  a_phase_q <= A_DONE;
+                end
+                a_row_q <= a_row_q + 1'b1;
+              end
+            endcase
+          end
+        endcase
       end
 
-      // Open sums of the column
+      // Open operations
       p_open_q <= p_open_q + CountW'(dispatch && dispatch_kind == OP_P) - CountW'(p_write);
+      rest_open_q <= rest_open_q + CountW'(dispatch && dispatch_kind == OP_L && !dispatch_crit) -
+          CountW'(l_write && !rsp_tag.crit);
       s_open_q <= s_open_q + CountW'(dispatch && dispatch_kind == OP_S) - CountW'(s_write);
-      if (dbase_write) begin
-        a1_done_q <= 1'b1;
+      t_open_q <= t_open_q + CountW'(dispatch && dispatch_kind == OP_T) - CountW'(row_sum_valid);
+      if (exact_valid && r2_tag_q.kind == OP_PARTIAL) begin
+        partial_done_q <= 1'b1;
       end
       if (l_write && rsp_tag.crit) begin
-        lcrit_done_q <= 1'b1;
+        crit_done_q <= 1'b1;
       end
 
       // Row sums of W
       if (diag_write && state_q == F_COLUMN) begin
-        diag_done_q <= 1'b1;
+        wdiag_done_q <= 1'b1;
       end
-      row_acc_q <= row_acc_q + (tsum_valid_q ? tsum_q : '0) +
+      row_acc_q <= row_acc_q + (row_sum_valid ? row_sum : '0) +
           ((diag_write && state_q == F_COLUMN) ? RowSumW'(diag_word) : '0);
+
+      // Next W row
+      if (state_q == F_COLUMN && w_row_done) begin
+        wsum_q <= (row_acc_q > wsum_q) ? row_acc_q : wsum_q;
+        row_acc_q <= '0;
+        if (wrow_q == last_row) begin
+          w_all_done_q <= 1'b1;
+        end else begin
+          wrow_q <= wrow_q + 1'b1;
+          s_phase_q <= G_LOW;
+          t_phase_q <= G_LOW;
+          wdiag_done_q <= 1'b0;
+        end
+      end
 
       unique case (state_q)
         F_IDLE: begin
@@ -1038,11 +820,7 @@ module oyx_wht_factor
             scan_got_q <= '0;
             y_cur_valid_q <= 1'b0;
             y_next_valid_q <= 1'b0;
-            if (fread_data_i.killed || !fread_data_i.w.valid) begin
-              state_q <= F_FINISH;
-            end else begin
-              state_q <= F_SCAN;
-            end
+            state_q <= (fread_data_i.killed || !fread_data_i.w.valid) ? F_FINISH : F_SCAN;
           end
         end
         F_SCAN: begin
@@ -1051,7 +829,7 @@ module oyx_wht_factor
           end
           if (scan_rd_q) begin
             logic signed [31:0] rd;
-            rd = fread_data_i.data[64*scan_entry_q[1:0]+:32];
+            rd = fread_data_i.data[64*scan_pos_q+:32];
             if (scan_got_q == '0 || rd > dmax_q) begin
               dmax_q <= rd;
             end
@@ -1062,12 +840,8 @@ module oyx_wht_factor
           end
         end
         F_SCALE: begin
-          if (dmax_q <= 0) begin
-            state_q <= F_FINISH;
-          end else begin
-            e_q <= EW'((7'd46 - 7'(bit_length(ExactW'(dmax_q)))) >> 1);
-            state_q <= F_FLOOR;
-          end
+          e_q <= EW'((7'd46 - 7'(bit_length(dmax_q))) >> 1);
+          state_q <= (dmax_q <= 0) ? F_FINISH : F_FLOOR;
         end
         F_FLOOR: begin
           if (2 * e_q >= 20) begin
@@ -1085,23 +859,45 @@ module oyx_wht_factor
         F_PIVOT0: begin
           if (pivot_done_q && !inflight) begin
             if (indefinite_q) begin
-              start_diagonal();
+              state_q <= F_DRAIN;
             end else begin
-              start_column('0);
+              state_q <= F_COLUMN;
+              col_q <= '0;
+              u_cur_q <= u_next_q;
+              take_next_y();
+              open_column(IdxW'(0));
+              wrow_q <= '0;
+              s_phase_q <= G_DONE;
+              t_phase_q <= G_DONE;
+              wdiag_done_q <= 1'b0;
+              w_all_done_q <= 1'b0;
             end
           end
         end
         F_COLUMN: begin
-          if (column_drained) begin
-            wsum_q <= (row_acc_q > wsum_q) ? row_acc_q : wsum_q;
-            row_acc_q <= '0;
-            if (!has_next) begin
-              state_q <= F_FINISH;
-            end else if (indefinite_q) begin
-              start_diagonal();
-            end else begin
-              start_column(col_q + 1'b1);
-            end
+          if (advance) begin
+            col_q <= col_q + 1'b1;
+            u_prev_q <= u_cur_q;
+            y_prev_q <= y_cur_q;
+            u_cur_q <= u_next_q;
+            take_next_y();
+            open_column(col_q + 1'b1);
+          end else if (column_done && indefinite_q) begin
+            state_q <= F_DRAIN;
+          end else if (!has_next && w_all_done_q) begin
+            state_q <= F_FINISH;
+          end
+        end
+        F_DRAIN: begin
+          if (!inflight) begin
+            state_q <= F_DIAG_ROW;
+            mode_q <= MODE_DIAGONAL;
+            diag_rule_q <= 1'b1;
+            floored_q <= 1'b0;
+            wsum_q <= '0;
+            col_q <= '0;
+            pivot_done_q <= 1'b0;
+            indefinite_q <= 1'b0;
           end
         end
 
@@ -1117,9 +913,10 @@ module oyx_wht_factor
           end
         end
         F_DIAG_LOW: begin
-          wsum_q  <= (RowSumW'(diag_word) > wsum_q) ? RowSumW'(diag_word) : wsum_q;
-          state_q <= col_q[2] ? F_DIAG_HIGH : F_DIAG_ROW;
-          if (!col_q[2]) begin
+          wsum_q <= (RowSumW'(diag_word) > wsum_q) ? RowSumW'(diag_word) : wsum_q;
+          if (col_q[2]) begin
+            state_q <= F_DIAG_HIGH;
+          end else begin
             next_diag_row();
           end
         end
@@ -1135,17 +932,27 @@ module oyx_wht_factor
     end
   end
 
-  // Open column j: its pivot is known and its RSQRT is out or back
-  task automatic start_column(logic [IdxW-1:0] col);
+  // Column j starts once its pivot is known; its RSQRT may still be out
+  task automatic open_column(logic [IdxW-1:0] col);
     logic next;
     logic [IdxW:0] low_rest;
     logic [IdxW:0] high_rest;
     next = (col != last_row);
     low_rest = (IdxW + 1)'(col) + (IdxW + 1)'(2);
     high_rest = (low_rest > 4'd4) ? low_rest : 4'd4;
-    state_q <= F_COLUMN;
-    col_q <= col;
-    u_cur_q <= u_next_q;
+    pivot_done_q <= 1'b0;
+    indefinite_q <= 1'b0;
+    a_phase_q <= next ? A_P1 : A_DONE;
+    rest_phase_q <= (low_rest <= 4'd3 && low_rest < (IdxW + 1)'(m_q)) ? G_LOW :
+        (high_rest < (IdxW + 1)'(m_q)) ? G_HIGH : G_DONE;
+    crit_sent_q <= 1'b0;
+    crit_done_q <= 1'b0;
+    square_sent_q <= 1'b0;
+    partial_done_q <= !next;
+  endtask
+
+  // The column's y: already back, arriving now, or still out
+  task automatic take_next_y();
     if (rsq_rsp && rsq_open_q) begin
       y_cur_q <= rsq_rsp_i.y;
       y_cur_valid_q <= 1'b1;
@@ -1155,33 +962,6 @@ module oyx_wht_factor
     end
     y_next_valid_q <= 1'b0;
     rsq_for_next_q <= 1'b0;
-    pivot_done_q <= 1'b0;
-    indefinite_q <= 1'b0;
-    diag_done_q <= 1'b0;
-    a_phase_q <= next ? A_P1 : A_DONE;
-    s_phase_q <= (col != '0) ? G_LOW : G_DONE;
-    t_phase_q <= (col != '0) ? G_LOW : G_DONE;
-    lrest_phase_q <= (low_rest <= 4'd3 && low_rest < (IdxW + 1)'(m_q)) ? G_LOW :
-        (high_rest < (IdxW + 1)'(m_q)) ? G_HIGH : G_DONE;
-    lcrit_sent_q <= 1'b0;
-    lcrit_done_q <= 1'b0;
-    sq_sent_q <= 1'b0;
-    a1_done_q <= !next;
-  endtask
-
-  task automatic start_diagonal();
-    state_q <= F_DIAG_ROW;
-    mode_q <= MODE_DIAGONAL;
-    diag_rule_q <= 1'b1;
-    floored_q <= 1'b0;
-    wsum_q <= '0;
-    col_q <= '0;
-    pivot_done_q <= 1'b0;
-    indefinite_q <= 1'b0;
-    a_phase_q <= A_DONE;
-    s_phase_q <= G_DONE;
-    lrest_phase_q <= G_DONE;
-    t_phase_q <= G_DONE;
   endtask
 
   task automatic next_diag_row();
@@ -1201,12 +981,14 @@ module oyx_wht_factor
   assign rsq_req_o.x = rsq_x_q;
 
   // Outcome
-  assign wa_q = bit_length(ExactW'(wsum_q));
+  logic [LenW-1:0] wa;
+
+  assign wa = bit_length(32'(wsum_q));
   assign done_valid_o = (state_q == F_FINISH) && w_q.valid;
   assign done_slot_o = w_q.idx;
   assign done_factor_o.mode = mode_q;
   assign done_factor_o.e = (mode_q == MODE_ZERO) ? '0 : e_q;
-  assign done_factor_o.wa = (mode_q == MODE_ZERO) ? '0 : WaW'(wa_q);
+  assign done_factor_o.wa = (mode_q == MODE_ZERO) ? '0 : WaW'(wa);
   assign done_m_o = m_q;
   assign stat_valid_o = (state_q == F_FINISH) && w_q.valid && !killed_q;
   assign stat_o.slot = slot_q;
@@ -1216,28 +998,33 @@ module oyx_wht_factor
   assign cov_take_o = (state_q == F_IDLE) && cov_valid_i;
   assign idle_o = (state_q == F_IDLE);
 
+  logic own_rsp;
   logic unused;
-  assign unused = ^{rsq_rsp_i, mac_rsp_i, fread_data_i, ctx_i, lane_word[0]};
+
+  assign own_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientFactor));
+  assign unused = ^{rsq_rsp_i, mac_rsp_i.client, fread_data_i, ctx_i, r1_tag_q, dl_q[1]};
 
   // Handshakes
-  `OYX_ASSERT_STABLE(RsqRequestHeld, rsq_req_valid_o, rsq_req_ready_i, rsq_req_o)
-  `OYX_ASSERT(RsqInputInRange, rsq_req_valid_o |-> (rsq_req_o.x >= RsqW'(1 << 22)))
+  `OYX_ASSERT(RsqRequestHeld, (rsq_req_valid_o && !rsq_req_ready_i && !clear_i) |=>
+                              (rsq_req_valid_o && $stable(rsq_req_o)))
   `OYX_ASSERT_NEVER(RsqAnswerUnasked, rsq_rsp && !rsq_open_q)
   `OYX_ASSERT_NEVER(RsqTwoOpen, rsq_req_valid_o && rsq_open_q)
-  `OYX_ASSERT_NEVER(PivotWhileRsqOut, pv1_valid_q && (rsq_pending_q || rsq_open_q))
-  `OYX_ASSERT_STABLE(MacIssueHeld, mac_req_valid_o, mac_req_ready_i,
-                     {mac_req_o.first, mac_req_o.last, mac_req_o.hi, mac_req_o.lanes, mac_req_o.waddr})
+  `OYX_ASSERT_NEVER(PivotWhileRsqOut, pivot_valid && (rsq_pending_q || rsq_open_q))
+  `OYX_ASSERT(MacIssueHeld, (mac_req_valid_o && !mac_req_ready_i && !clear_i) |=>
+                            (mac_req_valid_o && $stable({mac_req_o.first, mac_req_o.last,
+                                                         mac_req_o.hi, mac_req_o.waddr})))
   `OYX_ASSERT(SumsWhenDue, own_rsp == (rsp_tag.valid && !rsp_tag.dummy))
   `OYX_ASSERT_NEVER(CovTakenWhileBusy, cov_take_o && !idle_o)
+  `OYX_ASSERT_NEVER(ReadWhileIdle, fread_valid_o && idle_o)
 
   // Own invariants
   `OYX_ASSERT(WriteOwnSlot, w_we_o |-> (!idle_o && w_q.valid && !killed_q &&
-                                         w_waddr_o[WAddrW-1-:WSlotW] == w_q.idx))
-  `OYX_ASSERT(StatOnceAtFinish, stat_valid_o |-> (state_q == F_FINISH))
-  `OYX_ASSERT(StatOnlyFactored, stat_valid_o |-> (w_q.valid && !killed_q))
-  `OYX_ASSERT_NEVER(ReadWhileIdle, fread_valid_o && idle_o)
-  `OYX_ASSERT_NEVER(TwoWritesOfL, p_write && l_write && (r2_tag_q.col == rsp_tag.col) &&
-                    rsp_tag.lanes[r2_tag_q.row[1:0]] && (rsp_tag.group == r2_tag_q.row[2]))
-  `OYX_ASSERT_NEVER(OpenCountWraps, (p_open_q == '1) || (s_open_q == '1))
+                                         (w_waddr_o[WAddrW-1-:WSlotW] == w_q.idx)))
+  `OYX_ASSERT(StatAtFinishOnly, stat_valid_o |-> (state_q == F_FINISH) && (mode_q != MODE_ZERO ||
+                                                                     !killed_q))
+  `OYX_ASSERT(NoIssueUnfactored, mac_req_valid_o |-> (w_q.valid && !killed_q))
+  `OYX_ASSERT(WRowBehindColumn, (state_q == F_COLUMN) |-> (w_all_done_q || DimW'(wrow_q) <= DimW'(col_q) + 1'b1))
+  `OYX_ASSERT_NEVER(OpenCountWraps, (p_open_q == '1) || (s_open_q == '1) || (t_open_q == '1) ||
+                                    (rest_open_q == '1))
 
 endmodule

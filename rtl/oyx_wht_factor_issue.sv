@@ -1,0 +1,150 @@
+// Factor L store and MAC issues
+
+`include "oyx_assert.svh"
+
+module oyx_wht_factor_issue
+  import oyx_pkg::*;
+  import oyx_wht_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Operation being issued; without a product kind it is a sum over k
+    input logic                     product_i,
+    input logic                     forward_i,
+    input logic                     inverse_i,
+    input logic                     cross_i,
+    input logic [       DimW-2:0]   row_i,
+    input logic [       DimW-2:0]   col_i,
+    input logic                     group_i,
+    input logic [       DimW-2:0]   step_i,
+    input logic                     hi_i,
+    input logic                     first_i,
+    input logic                     last_i,
+    input logic [   MacLanes-1:0]   lanes_i,
+    input logic [       DimW-1:0]   k_lo_i,
+    input logic [       DimW-1:0]   k_hi_i,
+    input logic [       RsqW-1:0]   y_product_i,
+    input logic [       RsqW-1:0]   y_inverse_i,
+    input wslot_t                   widx_i,
+    output mac_req_t                req_o,
+
+    // L writes: product lanes by row, exact sums by entry
+    input logic                     lane_we_i,
+    input logic [   MacLanes-1:0]   lane_lanes_i,
+    input logic                     lane_group_i,
+    input logic [       DimW-2:0]   lane_col_i,
+    input wx_t  [   MacLanes-1:0]   lane_word_i,
+    input logic                     sum_we_i,
+    input logic [       DimW-2:0]   sum_row_i,
+    input logic [       DimW-2:0]   sum_col_i,
+    input wx_t                      sum_word_i
+);
+
+  localparam int unsigned IdxW = DimW - 1;
+  localparam int unsigned LEntries = MaxM * (MaxM - 1) / 2;
+  localparam int unsigned LIdxW = $clog2(LEntries);
+
+  // Entry (i, k) of the store, k < i
+  function automatic logic [LIdxW-1:0] l_index(logic [IdxW-1:0] i, logic [IdxW-1:0] k);
+    if (k >= i) begin
+      return '0;
+    end
+    return LIdxW'(((6'(i) * (6'(i) - 1'b1)) >> 1) + 6'(k));
+  endfunction
+
+  // Half of a 25-bit operand for the 16-bit sample side
+  function automatic logic signed [15:0] half(logic signed [CoefW-1:0] value, logic hi);
+    logic signed [CoefW-HalfShift-1:0] top;
+    top = value[CoefW-1:HalfShift];
+    return hi ? 16'(top) : 16'({4'd0, value[HalfShift-1:0]});
+  endfunction
+
+  function automatic cplx16_t half_cplx(wx_t value, logic hi);
+    cplx16_t result;
+    result.re = half(CoefW'(value.re), hi);
+    result.im = half(CoefW'(value.im), hi);
+    return result;
+  endfunction
+
+  function automatic coef_t conj_coef(wx_t value);
+    coef_t result;
+    result.re = CoefW'(value.re);
+    result.im = -CoefW'(value.im);
+    return result;
+  endfunction
+
+  // Store, row by row below the diagonal
+  wx_t l_q[LEntries];
+
+  for (genvar i = 1; i < MaxM; i++) begin : gen_row
+    for (genvar k = 0; k < i; k++) begin : gen_col
+      localparam int unsigned Entry = i * (i - 1) / 2 + k;
+      localparam int unsigned Lane = i % MacLanes;
+      logic from_lane;
+      logic from_sum;
+      assign from_lane = lane_we_i && lane_lanes_i[Lane] && (lane_group_i == 1'(i / MacLanes)) &&
+          (lane_col_i == IdxW'(k));
+      assign from_sum = sum_we_i && (sum_row_i == IdxW'(i)) && (sum_col_i == IdxW'(k));
+      always_ff @(posedge clk_i) begin
+        if (from_lane) begin
+          l_q[Entry] <= lane_word_i[Lane];
+        end else if (from_sum) begin
+          l_q[Entry] <= sum_word_i;
+        end
+      end
+    end
+  end
+
+  // Issue fields
+  always_comb begin
+    wx_t row_entry;
+    req_o = '0;
+    req_o.first = first_i;
+    req_o.last = last_i;
+    req_o.hi = hi_i;
+    req_o.coef_src = COEF_IMM;
+    req_o.waddr = {widx_i, step_i, group_i};
+    row_entry = l_q[l_index(col_i, step_i)];
+    if (product_i) begin
+      // Rows of column col_i times y
+      req_o.lanes = lanes_i;
+      for (int l = 0; l < MacLanes; l++) begin
+        req_o.sample[l] = half_cplx(l_q[l_index({group_i, 2'(l)}, col_i)], hi_i);
+        req_o.coef_imm[l].re = CoefW'({1'b0, y_product_i});
+      end
+    end else if (forward_i) begin
+      // L[j][k] times row k of W
+      req_o.coef_src = COEF_LANES;
+      for (int l = 0; l < MacLanes; l++) begin
+        req_o.lanes[l] = ({1'b0, group_i, 2'(l)} <= DimW'(step_i));
+        req_o.sample[l] = half_cplx(row_entry, hi_i);
+      end
+    end else if (inverse_i) begin
+      // y times the rounded forward sums of row col_i
+      req_o.coef_src = COEF_LANES;
+      req_o.waddr = {widx_i, col_i, group_i};
+      for (int l = 0; l < MacLanes; l++) begin
+        req_o.lanes[l] = ({1'b0, group_i, 2'(l)} < DimW'(col_i));
+        req_o.sample[l].re = half(CoefW'({1'b0, y_inverse_i}), hi_i);
+      end
+    end else begin
+      // Sums over k, lane l taking k = 4 step + l
+      for (int l = 0; l < MacLanes; l++) begin
+        logic [DimW-1:0] k;
+        wx_t a;
+        wx_t b;
+        k = {1'b0, step_i[0], 2'(l)};
+        a = l_q[l_index(row_i, IdxW'(k))];
+        b = cross_i ? l_q[l_index(col_i, IdxW'(k))] : a;
+        req_o.lanes[l] = (k >= k_lo_i) && (k < k_hi_i);
+        req_o.sample[l] = half_cplx(a, hi_i);
+        req_o.coef_imm[l] = conj_coef(b);
+      end
+    end
+  end
+
+  `OYX_ASSERT_AT(OneKind, clk_i, rst_ni, $onehot0({product_i, forward_i, inverse_i}))
+  `OYX_ASSERT_NEVER(WriteAboveDiagonal, sum_we_i && (sum_col_i >= sum_row_i))
+
+endmodule

@@ -1,0 +1,296 @@
+// Factor sums, roundings and pivots
+
+`include "oyx_assert.svh"
+
+module oyx_wht_factor_sums
+  import oyx_pkg::*;
+  import oyx_wht_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    input logic clear_i,
+
+    // Scaled covariance entry or the held partial pivot, one cycle before the sums
+    input logic                addend_valid_i,
+    input logic                addend_partial_i,
+    input logic                addend_complex_i,
+    input logic signed [ 31:0] entry_re_i,
+    input logic signed [ 31:0] entry_im_i,
+    input logic        [EW-1:0] e_i,
+
+    // Lane sums of the operation due now
+    input logic                       sums_valid_i,
+    input logic                       sums_exact_i,
+    input acc_t        [MacLanes-1:0] sums_i,
+
+    // Lane products rounded to W words
+    input  logic [      4:0]               lane_shift_i,
+    input  logic                           lane_invert_i,
+    output wx_t  [MacLanes-1:0]            lane_word_o,
+
+    // Exact sums two cycles after their lanes
+    output logic                           exact_valid_o,
+    input  logic [      4:0]               exact_shift_i,
+    output wx_t                            exact_word_o,
+    input  logic                           partial_load_i,
+    input  logic                           pivot_load_i,
+
+    // Pivot: floored, then its shift and RSQRT input
+    input  logic [     25:0]               fl_i,
+    input  logic                           diag_rule_i,
+    output logic                           pivot_valid_o,
+    output logic                           pivot_indefinite_o,
+    output logic                           pivot_floored_o,
+    output logic [      3:0]               pivot_u_o,
+    output logic [ RsqW-1:0]               pivot_f_o,
+
+    // Magnitude sums of the W words of a row
+    input  logic                           row_valid_i,
+    input  logic [MacLanes-1:0]            row_lanes_i,
+    input  wword_t                         row_word_i,
+    output logic                           row_sum_valid_o,
+    output logic [     27:0]               row_sum_o
+);
+
+  localparam int unsigned ExactW = 56;
+  localparam int unsigned ChunkW = ExactW / 2;
+  localparam int unsigned ScaledW = 32 + 2 * 22;
+  localparam int unsigned PivotW = 46;
+  localparam int unsigned RowSumW = 28;
+  localparam int unsigned LenW = 6;
+
+  // Largest scaled entry kept exactly; past it every result it reaches saturates
+  localparam logic signed [ScaledW-1:0] ScaledMax = (ScaledW'(1) <<< 53) - 1;
+  localparam logic signed [ScaledW-1:0] ScaledMin = -(ScaledW'(1) <<< 53);
+
+  typedef logic signed [ExactW-1:0] exact_t;
+
+  typedef struct packed {
+    exact_t carry;
+    exact_t sum;
+  } carry_save_t;
+
+  function automatic logic [LenW-1:0] bit_length(logic [PivotW-1:0] value);
+    bit_length = '0;
+    for (int b = 0; b < PivotW; b++) begin
+      if (value[b]) begin
+        bit_length = LenW'(b + 1);
+      end
+    end
+  endfunction
+
+  // sat_24(rnd(value, shift + 1)): drop shift bits, then round the last one away
+  function automatic logic signed [WxW-1:0] round_sat(logic signed [AccW-1:0] value,
+                                                      logic [4:0] shift);
+    logic signed [AccW-1:0] kept;
+    logic signed [WxW+1:0] rounded;
+    kept = value >>> shift;
+    if (kept > AccW'((1 << WxW) - 2)) begin
+      return WxW'((1 << (WxW - 1)) - 1);
+    end
+    if (kept < -AccW'((1 << WxW) + 1)) begin
+      return WxW'(1 << (WxW - 1));
+    end
+    rounded = ((WxW + 2)'(kept) + 1'b1) >>> 1;
+    return rounded[WxW-1:0];
+  endfunction
+
+  // Entry times 2^(2e), clamped where the clamp cannot change a saturated result
+  function automatic exact_t scale_entry(logic signed [31:0] value, logic [EW-1:0] e);
+    logic signed [ScaledW-1:0] wide;
+    wide = ScaledW'(value) <<< (2 * e);
+    if (wide > ScaledMax) begin
+      wide = ScaledMax;
+    end
+    if (wide < ScaledMin) begin
+      wide = ScaledMin;
+    end
+    return ExactW'(wide);
+  endfunction
+
+  function automatic carry_save_t compress(exact_t a, exact_t b, exact_t c);
+    carry_save_t result;
+    result.sum   = a ^ b ^ c;
+    result.carry = ((a & b) | (a & c) | (b & c)) << 1;
+    return result;
+  endfunction
+
+  // Addend minus the four lanes, carry-save
+  function automatic carry_save_t reduce(exact_t addend, acc_t [MacLanes-1:0] sums, logic imag);
+    exact_t lane[MacLanes];
+    carry_save_t first;
+    carry_save_t second;
+    carry_save_t third;
+    for (int l = 0; l < MacLanes; l++) begin
+      lane[l] = ~(imag ? ExactW'(sums[l].im) : ExactW'(sums[l].re));
+    end
+    first  = compress(addend, lane[0], lane[1]);
+    second = compress(lane[2], lane[3], ExactW'(MacLanes));
+    third  = compress(first.sum, first.carry, second.sum);
+    return compress(third.sum, third.carry, second.carry);
+  endfunction
+
+  // Addend register
+  exact_t addend_re_q;
+  exact_t addend_im_q;
+  exact_t partial_q;
+
+  always_ff @(posedge clk_i) begin
+    if (addend_valid_i) begin
+      addend_re_q <= addend_partial_i ? partial_q : scale_entry(entry_re_i, e_i);
+      addend_im_q <= addend_complex_i ? scale_entry(entry_im_i, e_i) : '0;
+    end
+  end
+
+  // Compress and add the low half
+  carry_save_t cs_re;
+  carry_save_t cs_im;
+  logic [ChunkW:0] low_re;
+  logic [ChunkW:0] low_im;
+
+  assign cs_re  = reduce(addend_re_q, sums_i, 1'b0);
+  assign cs_im  = reduce(addend_im_q, sums_i, 1'b1);
+  assign low_re = (ChunkW + 1)'(cs_re.sum[ChunkW-1:0]) + (ChunkW + 1)'(cs_re.carry[ChunkW-1:0]);
+  assign low_im = (ChunkW + 1)'(cs_im.sum[ChunkW-1:0]) + (ChunkW + 1)'(cs_im.carry[ChunkW-1:0]);
+
+  logic                  half_valid_q;
+  logic     [ChunkW:0]   low_re_q;
+  logic     [ChunkW:0]   low_im_q;
+  logic     [ChunkW-1:0] high_re_q  [2];
+  logic     [ChunkW-1:0] high_im_q  [2];
+  exact_t                exact_re_q;
+  exact_t                exact_im_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      half_valid_q  <= 1'b0;
+      exact_valid_o <= 1'b0;
+    end else begin
+      half_valid_q  <= sums_valid_i && sums_exact_i && !clear_i;
+      exact_valid_o <= half_valid_q && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (sums_valid_i && sums_exact_i) begin
+      low_re_q     <= low_re;
+      low_im_q     <= low_im;
+      high_re_q[0] <= cs_re.sum[ExactW-1:ChunkW];
+      high_re_q[1] <= cs_re.carry[ExactW-1:ChunkW];
+      high_im_q[0] <= cs_im.sum[ExactW-1:ChunkW];
+      high_im_q[1] <= cs_im.carry[ExactW-1:ChunkW];
+    end
+    if (half_valid_q) begin
+      exact_re_q <= {high_re_q[0] + high_re_q[1] + ChunkW'(low_re_q[ChunkW]),
+                     low_re_q[ChunkW-1:0]};
+      exact_im_q <= {high_im_q[0] + high_im_q[1] + ChunkW'(low_im_q[ChunkW]),
+                     low_im_q[ChunkW-1:0]};
+    end
+    if (exact_valid_o && partial_load_i) begin
+      partial_q <= exact_re_q;
+    end
+  end
+
+  assign exact_word_o.re = round_sat(AccW'(exact_re_q), exact_shift_i);
+  assign exact_word_o.im = round_sat(AccW'(exact_im_q), exact_shift_i);
+
+  // Lane roundings; -rnd(v, s) is rnd(~v, s), so T needs no negation
+  always_comb begin
+    for (int l = 0; l < MacLanes; l++) begin
+      logic signed [AccW-1:0] re;
+      logic signed [AccW-1:0] im;
+      re = lane_invert_i ? ~sums_i[l].re : sums_i[l].re;
+      im = lane_invert_i ? ~sums_i[l].im : sums_i[l].im;
+      lane_word_o[l].re = round_sat(re, lane_shift_i);
+      lane_word_o[l].im = round_sat(im, lane_shift_i);
+    end
+  end
+
+  // Floor the pivot
+  exact_t fl_exact;
+  logic   floor_hit;
+  logic   pivot_valid_q;
+  logic   [PivotW-1:0] pivot_d_q;
+
+  assign fl_exact  = ExactW'(fl_i);
+  assign floor_hit = (exact_re_q < fl_exact);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pivot_valid_q <= 1'b0;
+    end else begin
+      pivot_valid_q <= exact_valid_o && pivot_load_i && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (exact_valid_o && pivot_load_i) begin
+      pivot_indefinite_o <= !diag_rule_i && (exact_re_q < -fl_exact);
+      pivot_floored_o    <= floor_hit;
+      pivot_d_q          <= floor_hit ? PivotW'(fl_i) : PivotW'(exact_re_q);
+    end
+  end
+
+  // Shift u puts D 2^(2u) in [2^46, 2^48), and F = D 2^(2u - 24)
+  logic [LenW-1:0] pivot_len;
+
+  assign pivot_valid_o = pivot_valid_q;
+  assign pivot_len = bit_length(pivot_d_q);
+  assign pivot_u_o = 4'((7'd48 - 7'(pivot_len)) >> 1);
+  assign pivot_f_o = RsqW'(pivot_d_q >> (5'd24 - {pivot_u_o, 1'b0}));
+
+  // Row magnitude sums: register the words, then compress the eight parts
+  wword_t row_word_q;
+  logic [MacLanes-1:0] row_lanes_q;
+  logic row_word_valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_word_valid_q <= 1'b0;
+      row_sum_valid_o  <= 1'b0;
+    end else begin
+      row_word_valid_q <= row_valid_i && !clear_i;
+      row_sum_valid_o  <= row_word_valid_q && !clear_i;
+    end
+  end
+
+  logic [RowSumW-1:0] row_sum;
+
+  always_comb begin
+    logic [RowSumW-1:0] sum;
+    logic [RowSumW-1:0] carry;
+    logic [RowSumW-1:0] part;
+    logic [RowSumW-1:0] negatives;
+    sum = '0;
+    carry = '0;
+    negatives = '0;
+    for (int p = 0; p < 2 * MacLanes; p++) begin
+      logic signed [WxW-1:0] value;
+      logic [RowSumW-1:0] next_carry;
+      value = p[0] ? row_word_q[p/2].im : row_word_q[p/2].re;
+      part = '0;
+      if (row_lanes_q[p/2]) begin
+        part = RowSumW'(value[WxW-1] ? ~value : value);
+        negatives = negatives + RowSumW'(value[WxW-1]);
+      end
+      next_carry = ((sum & carry) | (sum & part) | (carry & part)) << 1;
+      sum = sum ^ carry ^ part;
+      carry = next_carry;
+    end
+    row_sum = sum + carry + negatives;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (row_valid_i) begin
+      row_word_q  <= row_word_i;
+      row_lanes_q <= row_lanes_i;
+    end
+    if (row_word_valid_q) begin
+      row_sum_o <= row_sum;
+    end
+  end
+
+  `OYX_ASSERT_NEVER(SumsWithoutAddend, sums_valid_i && sums_exact_i && $isunknown(addend_re_q))
+  `OYX_ASSERT(PivotInRange, pivot_valid_o |-> (pivot_f_o >= RsqW'(1 << 22)))
+
+endmodule
