@@ -32,6 +32,8 @@ rtl/oyx_dma.sv
 // Whitening
 rtl/oyx_wht_mac.sv
 rtl/oyx_wht_stage.sv
+rtl/oyx_wht_factor_issue.sv
+rtl/oyx_wht_factor_sums.sv
 rtl/oyx_wht_factor.sv
 rtl/oyx_wht_fold.sv
 rtl/oyx_wht.sv
