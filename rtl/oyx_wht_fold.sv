@@ -422,13 +422,30 @@ module oyx_wht_fold
   end
 
   // Round two entries a cycle into the write register
-  logic                      round_valid_q;
-  logic        [   DimW-2:0] round_idx_q;
-  logic                      round_last;
-  logic signed [ExpSumW-1:0] exp_sum;
-  logic signed [   ExpW-1:0] exp_folded;
-  logic                      wr_valid_q;
-  fbuf_wr_t                  wr_q;
+  logic                         round_valid_q;
+  logic        [      DimW-2:0] round_idx_q;
+  logic                         round_last;
+  logic signed [   ExpSumW-1:0] exp_sum;
+  logic signed [      ExpW-1:0] exp_folded;
+  logic                         wr_valid_q;
+  fbuf_wr_t                     wr_q;
+
+  // Entries that round up to 2^15 and are clamped
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the cover points only
+  logic        [2*PerRound-1:0] part_sat;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    for (int p = 0; p < PerRound; p++) begin
+      logic [DimW-1:0] idx;
+      idx = DimW'(round_idx_q) + DimW'(p);
+      part_sat[2*p] = round_valid_q && right_q && (idx < hdr.m) &&
+          (17'(sf_re_q[idx[DimW-2:0]] >>> rshift_q) == 17'h0ffff);
+      part_sat[2*p+1] = round_valid_q && right_q && (idx < hdr.m) &&
+          (17'(sf_im_q[idx[DimW-2:0]] >>> rshift_q) == 17'h0ffff);
+    end
+  end
 
   assign round_last = (DimW'(round_idx_q) + DimW'(PerRound) >= hdr.m);
   assign hdr_pop = round_valid_q && round_last;
