@@ -86,20 +86,18 @@ module oyx_wht_stage
     return value[15] ? 16'(-value) : 16'(value);
   endfunction
 
-  // Round the whitened sum, whose result fits 16 bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The bound on the sum keeps the result inside 16 bits, so the upper bits are dropped
+  // Round the whitened sum, whose result fits 16 bits. A right shift takes all
+  // but the last bit, then adds the rounding bit, because the bound on the sum
+  // keeps the shifted value inside 17 bits.
   function automatic logic signed [15:0] round_z(logic signed [ZW-1:0] value,
                                                  logic signed [KW:0] shift);
-    logic signed [ZW+1:0] wide;
-    if (shift > 0) begin
-      wide = ((ZW + 2)'(value) + ((ZW + 2)'(1) <<< (shift - 1))) >>> shift;
-    end else begin
-      wide = (ZW + 2)'(value) <<< (-shift);
+    logic signed [16:0] top;
+    if (shift <= 0) begin
+      return value[15:0] <<< (-shift);
     end
-    return wide[15:0];
+    top = 17'(value >>> (shift - 1));
+    return 16'((18'(top) + 18'sd1) >>> 1);
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Ring of two banks, so that two neighbouring beats are read in one cycle
   logic     [       1:0]            bank_re;
@@ -367,12 +365,7 @@ module oyx_wht_stage
       cplx16_t elem;
       elem = ret_lo.data[32*l+:32];
       if ((ElemW'({got_q, 3'(l)}) < mn)) begin
-        if (part_magnitude(elem.re) > hmax_d) begin
-          hmax_d = part_magnitude(elem.re);
-        end
-        if (part_magnitude(elem.im) > hmax_d) begin
-          hmax_d = part_magnitude(elem.im);
-        end
+        hmax_d = hmax_d | part_magnitude(elem.re) | part_magnitude(elem.im);
       end
     end
   end
@@ -440,7 +433,26 @@ module oyx_wht_stage
   cplx16_t [7:0] pack_d;
   logic [PosW-1:0] pos_d;
 
-  assign wh_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientWhiten));
+  // Round the lane sums in the cycle they arrive, and pack them in the next
+  logic wh_rsp_q;
+  cplx16_t [MacLanes-1:0] wh_sum_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wh_rsp_q <= 1'b0;
+    end else begin
+      wh_rsp_q <= mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientWhiten)) && !clear_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int l = 0; l < MacLanes; l++) begin
+      wh_sum_q[l].re <= round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift);
+      wh_sum_q[l].im <= round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift);
+    end
+  end
+
+  assign wh_rsp = wh_rsp_q;
 
   always_comb begin
     logic [2:0] count;
@@ -454,8 +466,7 @@ module oyx_wht_stage
     pack_emit = 1'b0;
     for (int l = 0; l < MacLanes; l++) begin
       if (3'(l) < count) begin
-        pack_d[3'(pos_q)+3'(l)].re = round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift);
-        pack_d[3'(pos_q)+3'(l)].im = round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift);
+        pack_d[3'(pos_q)+3'(l)] = wh_sum_q[l];
       end
     end
     if (wh_rsp) begin
