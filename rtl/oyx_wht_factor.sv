@@ -57,6 +57,7 @@ module oyx_wht_factor
   localparam int unsigned LenW = 6;
   localparam int unsigned CountW = 4;
   localparam logic [4:0] ProductShift = 5'd21;
+  localparam logic [4:0] RsqLatency = 5'd14;
 
   typedef enum logic [2:0] {
     OP_P,
@@ -168,6 +169,7 @@ module oyx_wht_factor
   logic crit_done_q;
   logic square_sent_q;
   logic partial_done_q;
+  logic p1_done_q;
   logic [CountW-1:0] p_open_q;
   logic [CountW-1:0] rest_open_q;
   logic has_next;
@@ -180,8 +182,10 @@ module oyx_wht_factor
   gphase_e t_phase_q;
   logic [CountW-1:0] s_open_q;
   logic [CountW-1:0] t_open_q;
+  logic [CountW-1:0] t_rsp_open_q;
   logic wdiag_done_q;
   logic w_all_done_q;
+  logic sum_pending_q;
 
   // Pivots: current column, the previous one for the W row, and the next one
   logic [3:0] u_cur_q;
@@ -228,11 +232,13 @@ module oyx_wht_factor
   logic op_hi_q;
   logic op_issue;
   logic issue_last;
+  logic op_paired;
   logic issue_free;
 
   assign mac_req_valid_o = op_busy_q;
   assign op_issue = mac_req_valid_o && mac_req_ready_i;
-  assign issue_last = op_hi_q && (op_step_q == op_step_last_q);
+  assign op_paired = op_kind_q inside {OP_P, OP_PARTIAL, OP_SQUARE};
+  assign issue_last = (op_hi_q || op_paired) && (op_step_q == op_step_last_q);
   assign issue_free = !op_busy_q || (op_issue && issue_last);
 
   // Operations in flight; the delay line matches the MAC latency
@@ -253,35 +259,69 @@ module oyx_wht_factor
     end
   end
 
+  // Operation whose lane sums arrive now
+  tag_t rsp_tag;
+  logic l_write;
+
+  assign rsp_tag = dl_q[MacLatency];
+  assign l_write = rsp_tag.valid && (rsp_tag.kind == OP_L);
+
   // Readiness of the column's and the row's operations
   logic [IdxW:0] next_row;
   logic [IdxW:0] rest_low_row;
   logic [IdxW:0] rest_high_row;
+  logic y_arriving;
   logic crit_ready;
   logic square_ready;
   logic rest_ready;
   logic w_open;
   logic s_ready;
+  logic [IdxW:0] s_len;
+  logic [4:0] chain_slack;
+  logic [4:0] rsq_age_q;
   logic t_ready;
   logic column_done;
   logic w_row_done;
+  logic w_row_next;
   logic advance;
 
   assign next_row = (IdxW + 1)'(col_q) + 1'b1;
   assign rest_low_row = (IdxW + 1)'(col_q) + (IdxW + 1)'(2);
   assign rest_high_row = (rest_low_row > 4'd4) ? rest_low_row : 4'd4;
-  assign crit_ready = has_next && !crit_sent_q && y_cur_valid_q && partial_done_q;
-  assign square_ready = has_next && crit_done_q && !square_sent_q;
+  assign y_arriving = rsq_rsp && rsq_open_q && !rsq_for_next_q;
+  assign crit_ready = has_next && !crit_sent_q && (y_cur_valid_q || y_arriving) && p1_done_q;
+  assign square_ready = has_next && (crit_done_q || (l_write && rsp_tag.crit)) && partial_done_q &&
+      !square_sent_q;
   assign rest_ready = y_cur_valid_q && (a_phase_q == A_DONE) && (p_open_q == '0) &&
       (rest_phase_q != G_DONE);
+  // Cycles until the column's y is back. A forward sum starts only if it ends by then, so that
+  // it cannot hold off the product that continues the pivot chain.
+  always_comb begin
+    chain_slack = 5'd31;
+    if (state_q == F_COLUMN && has_next && !crit_sent_q && !y_cur_valid_q) begin
+      if (rsq_open_q) begin
+        chain_slack = (rsq_age_q < RsqLatency) ? RsqLatency - rsq_age_q : '0;
+      end else if (rsq_pending_q) begin
+        chain_slack = RsqLatency + 1'b1;
+      end
+    end
+  end
+
   assign w_open = !w_all_done_q && (wrow_q <= col_q) && !(pivot_done_q && indefinite_q);
-  assign s_ready = w_open && (s_phase_q != G_DONE);
+  assign s_len = {(s_phase_q == G_HIGH) ? wrow_q - 3'd4 : wrow_q, 1'b0};
+  assign s_ready = w_open && (s_phase_q != G_DONE) && (s_len <= chain_slack);
   assign t_ready = w_open && y_w_valid && (s_phase_q == G_DONE) && (s_open_q == '0) &&
-      (t_phase_q != G_DONE);
+      (t_phase_q != G_DONE) && (chain_slack >= 5'd2);
   assign column_done = (a_phase_q == A_DONE) && (rest_phase_q == G_DONE) && (p_open_q == '0) &&
       (rest_open_q == '0) && (!has_next || (square_sent_q && pivot_done_q));
   assign w_row_done = (s_phase_q == G_DONE) && (t_phase_q == G_DONE) && (s_open_q == '0) &&
-      (t_open_q == '0) && wdiag_done_q && !w_all_done_q;
+      (t_open_q == '0) && wdiag_done_q && !w_all_done_q && !sum_pending_q;
+
+  // The next row may start once this row's T products are issued: from row 4 on, its forward
+  // sums read row wrow_q only in their last step, after the T products have been written
+  assign w_row_next = (s_phase_q == G_DONE) && (t_phase_q == G_DONE) && (s_open_q == '0) &&
+      !(op_busy_q && op_kind_q == OP_T) && wdiag_done_q && !w_all_done_q && !sum_pending_q &&
+      (wrow_q != last_row) && ((wrow_q >= 3'd3) || (t_rsp_open_q == '0));
   assign advance = (state_q == F_COLUMN) && has_next && column_done && !indefinite_q &&
       (wrow_q >= col_q);
 
@@ -331,8 +371,8 @@ module oyx_wht_factor
             dispatch = 1'b1;
             dispatch_kind = OP_SQUARE;
             dispatch_row = next_row[IdxW-1:0];
-            dispatch_step = IdxW'(col_q[2]);
-            dispatch_step_last = IdxW'(col_q[2]);
+            dispatch_step = IdxW'(col_q[2:1]);
+            dispatch_step_last = IdxW'(col_q[2:1]);
             dispatch_k_lo = DimW'(col_q);
             dispatch_k_hi = DimW'(col_q) + 1'b1;
           end else if (a_phase_q != A_DONE) begin
@@ -340,7 +380,7 @@ module oyx_wht_factor
             dispatch_dummy = (col_q == '0);
             dispatch_kind = (a_phase_q == A_PARTIAL) ? OP_PARTIAL : OP_P;
             dispatch_row = (a_phase_q == A_P) ? a_row_q : next_row[IdxW-1:0];
-            dispatch_step_last = IdxW'((col_q - 1'b1) >> 2);
+            dispatch_step_last = IdxW'((col_q - 1'b1) >> 1);
           end else if (rest_ready) begin
             dispatch = 1'b1;
             dispatch_kind = OP_L;
@@ -380,8 +420,8 @@ module oyx_wht_factor
       op_busy_q <= 1'b0;
     end else begin
       if (op_issue) begin
-        op_hi_q <= !op_hi_q;
-        if (op_hi_q) begin
+        op_hi_q <= !op_hi_q && !op_paired;
+        if (op_hi_q || op_paired) begin
           op_step_q <= op_step_q + 1'b1;
         end
         if (issue_last) begin
@@ -406,7 +446,12 @@ module oyx_wht_factor
     end
   end
 
-  // Tag of an operation once its last issue is granted, or at once without issues
+  // Tag of an operation once its last issue is granted, or at once without issues. A lone
+  // pivot has nothing in flight beside it, so it enters where its entry is read.
+  logic short_push;
+
+  assign short_push = dispatch && dispatch_dummy && (state_q != F_COLUMN);
+
   always_comb begin
     push_tag = '0;
     if (dispatch && dispatch_dummy) begin
@@ -440,9 +485,12 @@ module oyx_wht_factor
       r1_tag_q <= '0;
       r2_tag_q <= '0;
     end else begin
-      dl_q[1] <= push_tag;
+      dl_q[1] <= short_push ? '0 : push_tag;
       for (int s = 2; s <= MacLatency; s++) begin
         dl_q[s] <= dl_q[s-1];
+      end
+      if (short_push) begin
+        dl_q[MacLatency-2] <= push_tag;
       end
       r1_tag_q <= (dl_q[MacLatency].kind inside {OP_P, OP_PARTIAL, OP_PIVOT, OP_SQUARE}) ?
           dl_q[MacLatency] : '0;
@@ -451,17 +499,13 @@ module oyx_wht_factor
   end
 
   // L store and issue fields
-  tag_t rsp_tag;
   wx_t [MacLanes-1:0] lane_word;
   wx_t exact_word;
-  logic l_write;
   logic s_write;
   logic t_write;
   logic p_write;
   logic lane_write;
 
-  assign rsp_tag = dl_q[MacLatency];
-  assign l_write = rsp_tag.valid && (rsp_tag.kind == OP_L);
   assign s_write = rsp_tag.valid && (rsp_tag.kind == OP_S);
   assign t_write = rsp_tag.valid && (rsp_tag.kind == OP_T);
   assign p_write = exact_valid && (r2_tag_q.kind == OP_P);
@@ -479,6 +523,7 @@ module oyx_wht_factor
       .group_i     (op_group_q),
       .step_i      (op_step_q),
       .hi_i        (op_hi_q),
+      .paired_i    (op_paired),
       .first_i     (!op_hi_q && (op_step_q == op_step_first_q)),
       .last_i      (issue_last),
       .lanes_i     (op_lanes_q),
@@ -591,6 +636,7 @@ module oyx_wht_factor
   assign diag_word = (diag_rounded > (RsqW + 1)'((1 << (WxW - 1)) - 1)) ?
       WxW'((1 << (WxW - 1)) - 1) : WxW'(diag_rounded);
   assign diag_write = ((state_q == F_COLUMN) && w_open && y_w_valid && !wdiag_done_q &&
+                       !sum_pending_q &&
                        !lane_write) || (state_q == F_DIAG_LOW) || (state_q == F_DIAG_HIGH);
 
   // W store writes: S and T lanes as they arrive, a diagonal in a free cycle
@@ -645,10 +691,13 @@ module oyx_wht_factor
       crit_done_q <= 1'b0;
       square_sent_q <= 1'b0;
       partial_done_q <= 1'b0;
+      p1_done_q <= 1'b0;
       p_open_q <= '0;
       rest_open_q <= '0;
       s_open_q <= '0;
       t_open_q <= '0;
+      t_rsp_open_q <= '0;
+      sum_pending_q <= 1'b0;
       wdiag_done_q <= 1'b0;
       w_all_done_q <= 1'b0;
       wrow_q <= '0;
@@ -680,10 +729,13 @@ module oyx_wht_factor
       crit_done_q <= 1'b0;
       square_sent_q <= 1'b0;
       partial_done_q <= 1'b0;
+      p1_done_q <= 1'b0;
       p_open_q <= '0;
       rest_open_q <= '0;
       s_open_q <= '0;
       t_open_q <= '0;
+      t_rsp_open_q <= '0;
+      sum_pending_q <= 1'b0;
       wdiag_done_q <= 1'b0;
       w_all_done_q <= 1'b0;
       wrow_q <= '0;
@@ -717,9 +769,11 @@ module oyx_wht_factor
           end
         end
       end
+      rsq_age_q <= rsq_age_q + 1'b1;
       if (rsq_req_valid_o && rsq_req_ready_i) begin
         rsq_pending_q <= 1'b0;
         rsq_open_q <= 1'b1;
+        rsq_age_q <= '0;
       end
       if (rsq_rsp && rsq_open_q) begin
         rsq_open_q <= 1'b0;
@@ -770,6 +824,10 @@ module oyx_wht_factor
           CountW'(l_write && !rsp_tag.crit);
       s_open_q <= s_open_q + CountW'(dispatch && dispatch_kind == OP_S) - CountW'(s_write);
       t_open_q <= t_open_q + CountW'(dispatch && dispatch_kind == OP_T) - CountW'(row_sum_valid);
+      t_rsp_open_q <= t_rsp_open_q + CountW'(dispatch && dispatch_kind == OP_T) - CountW'(t_write);
+      if (p_write && r2_tag_q.row == next_row[IdxW-1:0]) begin
+        p1_done_q <= 1'b1;
+      end
       if (exact_valid && r2_tag_q.kind == OP_PARTIAL) begin
         partial_done_q <= 1'b1;
       end
@@ -784,10 +842,8 @@ module oyx_wht_factor
       row_acc_q <= row_acc_q + (row_sum_valid ? row_sum : '0) +
           ((diag_write && state_q == F_COLUMN) ? RowSumW'(diag_word) : '0);
 
-      // Next W row
-      if (state_q == F_COLUMN && w_row_done) begin
-        wsum_q <= (row_acc_q > wsum_q) ? row_acc_q : wsum_q;
-        row_acc_q <= '0;
+      // Next W row; a row's sum is final once its T magnitudes are in
+      if (state_q == F_COLUMN && (w_row_done || w_row_next)) begin
         if (wrow_q == last_row) begin
           w_all_done_q <= 1'b1;
         end else begin
@@ -796,6 +852,14 @@ module oyx_wht_factor
           t_phase_q <= G_LOW;
           wdiag_done_q <= 1'b0;
         end
+      end
+      if ((state_q == F_COLUMN && (w_row_done || w_row_next) && t_open_q == '0) ||
+          (sum_pending_q && t_open_q == '0)) begin
+        wsum_q <= (row_acc_q > wsum_q) ? row_acc_q : wsum_q;
+        row_acc_q <= '0;
+        sum_pending_q <= 1'b0;
+      end else if (state_q == F_COLUMN && w_row_next) begin
+        sum_pending_q <= 1'b1;
       end
 
       unique case (state_q)
@@ -949,6 +1013,7 @@ module oyx_wht_factor
     crit_done_q <= 1'b0;
     square_sent_q <= 1'b0;
     partial_done_q <= !next;
+    p1_done_q <= !next;
   endtask
 
   // The column's y: already back, arriving now, or still out
@@ -974,11 +1039,14 @@ module oyx_wht_factor
   endtask
 
   // RSQRT requests, one at a time
-  assign rsq_req_valid_o = rsq_pending_q;
+  logic rsq_direct;
+
+  assign rsq_direct = pivot_valid && !pivot_indefinite;
+  assign rsq_req_valid_o = rsq_pending_q || rsq_direct;
   assign rsq_req_o.op = RSQ_OP_RSQRT;
   assign rsq_req_o.slot = slot_q;
   assign rsq_req_o.tag = '0;
-  assign rsq_req_o.x = rsq_x_q;
+  assign rsq_req_o.x = rsq_pending_q ? rsq_x_q : pivot_f;
 
   // Outcome
   logic [LenW-1:0] wa;

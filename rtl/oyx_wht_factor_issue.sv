@@ -19,6 +19,7 @@ module oyx_wht_factor_issue
     input logic                     group_i,
     input logic [       DimW-2:0]   step_i,
     input logic                     hi_i,
+    input logic                     paired_i,
     input logic                     first_i,
     input logic                     last_i,
     input logic [   MacLanes-1:0]   lanes_i,
@@ -129,22 +130,24 @@ module oyx_wht_factor_issue
         req_o.sample[l].re = half(CoefW'({1'b0, y_inverse_i}), hi_i);
       end
     end else begin
-      // Sums over k, lane l taking k = 4 step + l
+      // Sums over k in one issue per step: lanes 2p and 2p + 1 take the low and high halves
+      // of k = 2 step + p, and the sums weight the odd lanes by 2^12
       for (int l = 0; l < MacLanes; l++) begin
         logic [DimW-1:0] k;
         wx_t a;
         wx_t b;
-        k = {1'b0, step_i[0], 2'(l)};
+        k = {step_i[1:0], 1'(l / 2)};
         a = l_q[l_index(row_i, IdxW'(k))];
         b = cross_i ? l_q[l_index(col_i, IdxW'(k))] : a;
         req_o.lanes[l] = (k >= k_lo_i) && (k < k_hi_i);
-        req_o.sample[l] = half_cplx(a, hi_i);
+        req_o.sample[l] = half_cplx(a, 1'(l % 2));
         req_o.coef_imm[l] = conj_coef(b);
       end
     end
   end
 
   `OYX_ASSERT_AT(OneKind, clk_i, rst_ni, $onehot0({product_i, forward_i, inverse_i}))
+  `OYX_ASSERT_NEVER(PairedHalf, paired_i && hi_i)
   `OYX_ASSERT_NEVER(WriteAboveDiagonal, sum_we_i && (sum_col_i >= sum_row_i))
 
 endmodule

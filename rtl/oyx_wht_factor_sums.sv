@@ -115,14 +115,14 @@ module oyx_wht_factor_sums
     return result;
   endfunction
 
-  // Addend minus the four lanes, carry-save
+  // Addend minus the four lanes, the odd lanes weighted by 2^12, carry-save
   function automatic carry_save_t reduce(exact_t addend, acc_t [MacLanes-1:0] sums, logic imag);
     exact_t lane[MacLanes];
     carry_save_t first;
     carry_save_t second;
     carry_save_t third;
     for (int l = 0; l < MacLanes; l++) begin
-      lane[l] = ~(imag ? ExactW'(sums[l].im) : ExactW'(sums[l].re));
+      lane[l] = ~((imag ? ExactW'(sums[l].im) : ExactW'(sums[l].re)) <<< ((l % 2) * HalfShift));
     end
     first  = compress(addend, lane[0], lane[1]);
     second = compress(lane[2], lane[3], ExactW'(MacLanes));
