@@ -252,8 +252,7 @@ module oyx_wht_factor
   logic row_sum_valid;
 
   always_comb begin
-    inflight = op_busy_q || r1_tag_q.valid || r2_tag_q.valid || pivot_valid ||
-        (t_open_q != '0);
+    inflight = op_busy_q || r1_tag_q.valid || r2_tag_q.valid || pivot_valid || (t_open_q != '0);
     for (int s = 1; s <= MacLatency; s++) begin
       inflight = inflight || dl_q[s].valid;
     end
@@ -276,7 +275,7 @@ module oyx_wht_factor
   logic rest_ready;
   logic w_open;
   logic s_ready;
-  logic [IdxW:0] s_len;
+  logic [4:0] s_len;
   logic [4:0] chain_slack;
   logic [4:0] rsq_age_q;
   logic t_ready;
@@ -308,7 +307,7 @@ module oyx_wht_factor
   end
 
   assign w_open = !w_all_done_q && (wrow_q <= col_q) && !(pivot_done_q && indefinite_q);
-  assign s_len = {(s_phase_q == G_HIGH) ? wrow_q - 3'd4 : wrow_q, 1'b0};
+  assign s_len = 5'({(s_phase_q == G_HIGH) ? wrow_q - 3'd4 : wrow_q, 1'b0});
   assign s_ready = w_open && (s_phase_q != G_DONE) && (s_len <= chain_slack);
   assign t_ready = w_open && y_w_valid && (s_phase_q == G_DONE) && (s_open_q == '0) &&
       (t_phase_q != G_DONE) && (chain_slack >= 5'd2);
@@ -551,9 +550,9 @@ module oyx_wht_factor
   logic [5:0] addend_entry;
   logic addend_read;
 
-  assign read_tag = dl_q[MacLatency-2];
+  assign read_tag   = dl_q[MacLatency-2];
   assign addend_tag = dl_q[MacLatency-1];
-  assign scan_read = (state_q == F_SCAN) && (scan_issue_q < m_q);
+  assign scan_read  = (state_q == F_SCAN) && (scan_issue_q < m_q);
 
   always_comb begin
     read_entry = '0;
@@ -571,8 +570,11 @@ module oyx_wht_factor
   end
 
   assign fread_ptr_o = ring_add(base_q, PtrW'(read_entry >> 2));
-  assign addend_entry = (addend_tag.kind == OP_P) ? tri_index(addend_tag.row, addend_tag.col) :
-      tri_index(addend_tag.row, addend_tag.row);
+  assign addend_entry = (addend_tag.kind == OP_P) ? tri_index(
+      addend_tag.row, addend_tag.col
+  ) : tri_index(
+      addend_tag.row, addend_tag.row
+  );
   assign addend_read = addend_tag.valid && (addend_tag.kind inside {OP_P, OP_PARTIAL, OP_PIVOT,
                                                                    OP_SQUARE});
 
@@ -640,34 +642,34 @@ module oyx_wht_factor
                        !lane_write) || (state_q == F_DIAG_LOW) || (state_q == F_DIAG_HIGH);
 
   // W store writes: S and T lanes as they arrive, a diagonal in a free cycle
+  logic [IdxW-1:0] diag_row;
+  logic diag_group;
+  logic [IdxW-1:0] write_row;
+  logic write_group;
+
+  assign diag_row = (state_q == F_COLUMN) ? wrow_q : col_q;
+  assign diag_group = (state_q == F_COLUMN) ? wrow_q[2] : (state_q == F_DIAG_HIGH);
+  assign write_row = lane_write ? rsp_tag.row : diag_row;
+  assign write_group = lane_write ? rsp_tag.group : diag_group;
+  assign w_we_o = lane_write || diag_write;
+  assign w_waddr_o = {w_q.idx, write_row, write_group};
+
   always_comb begin
-    logic [IdxW-1:0] row;
-    logic group;
-    w_we_o = 1'b0;
-    w_wmask_o = '0;
-    w_wdata_o = '0;
-    row = rsp_tag.row;
-    group = rsp_tag.group;
-    if (lane_write) begin
-      w_we_o = 1'b1;
-      for (int l = 0; l < MacLanes; l++) begin
-        w_wmask_o[l] = ({1'b0, rsp_tag.group, 2'(l)} < DimW'(rsp_tag.row));
+    for (int l = 0; l < MacLanes; l++) begin
+      logic [IdxW-1:0] column;
+      column = {write_group, 2'(l)};
+      w_wmask_o[l] = 1'b0;
+      w_wdata_o[l] = '0;
+      if (lane_write) begin
+        w_wmask_o[l] = (column < write_row);
         w_wdata_o[l] = lane_word[l];
-      end
-    end else if (diag_write) begin
-      w_we_o = 1'b1;
-      row = (state_q == F_COLUMN) ? wrow_q : col_q;
-      group = (state_q == F_COLUMN) ? wrow_q[2] : (state_q == F_DIAG_HIGH);
-      for (int l = 0; l < MacLanes; l++) begin
-        logic [IdxW-1:0] column;
-        column = {group, 2'(l)};
-        w_wmask_o[l] = (state_q == F_COLUMN) ? (column == row) : (column <= row);
-        if (column == row) begin
+      end else if (diag_write) begin
+        w_wmask_o[l] = (state_q == F_COLUMN) ? (column == write_row) : (column <= write_row);
+        if (column == write_row) begin
           w_wdata_o[l].re = diag_word;
         end
       end
     end
-    w_waddr_o = {w_q.idx, row, group};
   end
 
   // Control
@@ -752,7 +754,7 @@ module oyx_wht_factor
       meta_rd_q <= (state_q == F_META) && !meta_rd_q;
       scan_rd_q <= scan_read;
       if (scan_read) begin
-        scan_pos_q <= tri_index(IdxW'(scan_issue_q), IdxW'(scan_issue_q)) & 6'd3;
+        scan_pos_q <= read_entry[1:0];
       end
 
       // Pivot out: request its RSQRT unless R is indefinite
@@ -805,7 +807,7 @@ module oyx_wht_factor
               A_P1: a_phase_q <= A_PARTIAL;
               A_PARTIAL: begin
                 a_phase_q <= (DimW'(col_q) + DimW'(2) <= DimW'(last_row)) ? A_P : A_DONE;
-                a_row_q <= col_q + 2'd2;
+                a_row_q   <= col_q + 2'd2;
               end
               default: begin
                 if (a_row_q == last_row) begin
@@ -926,7 +928,7 @@ module oyx_wht_factor
               state_q <= F_DRAIN;
             end else begin
               state_q <= F_COLUMN;
-              col_q <= '0;
+              col_q   <= '0;
               u_cur_q <= u_next_q;
               take_next_y();
               open_column(IdxW'(0));
@@ -1070,29 +1072,33 @@ module oyx_wht_factor
   logic unused;
 
   assign own_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientFactor));
-  assign unused = ^{rsq_rsp_i, mac_rsp_i.client, fread_data_i, ctx_i, r1_tag_q, dl_q[1]};
+  assign unused = ^{rsq_rsp_i, mac_rsp_i.client, fread_data_i, ctx_i, r1_tag_q, r2_tag_q, read_tag,
+                    addend_tag, addend_entry, next_row};
 
   // Handshakes
-  `OYX_ASSERT(RsqRequestHeld, (rsq_req_valid_o && !rsq_req_ready_i && !clear_i) |=>
-                              (rsq_req_valid_o && $stable(rsq_req_o)))
+  `OYX_ASSERT(RsqRequestHeld,
+              (rsq_req_valid_o && !rsq_req_ready_i && !clear_i) |=> (rsq_req_valid_o && $stable
+              (rsq_req_o)))
   `OYX_ASSERT_NEVER(RsqAnswerUnasked, rsq_rsp && !rsq_open_q)
   `OYX_ASSERT_NEVER(RsqTwoOpen, rsq_req_valid_o && rsq_open_q)
   `OYX_ASSERT_NEVER(PivotWhileRsqOut, pivot_valid && (rsq_pending_q || rsq_open_q))
-  `OYX_ASSERT(MacIssueHeld, (mac_req_valid_o && !mac_req_ready_i && !clear_i) |=>
-                            (mac_req_valid_o && $stable({mac_req_o.first, mac_req_o.last,
-                                                         mac_req_o.hi, mac_req_o.waddr})))
+  `OYX_ASSERT(MacIssueHeld,
+              (mac_req_valid_o && !mac_req_ready_i && !clear_i) |=> (mac_req_valid_o && $stable
+              ({mac_req_o.first, mac_req_o.last, mac_req_o.hi, mac_req_o.waddr})))
   `OYX_ASSERT(SumsWhenDue, own_rsp == (rsp_tag.valid && !rsp_tag.dummy))
   `OYX_ASSERT_NEVER(CovTakenWhileBusy, cov_take_o && !idle_o)
   `OYX_ASSERT_NEVER(ReadWhileIdle, fread_valid_o && idle_o)
 
   // Own invariants
-  `OYX_ASSERT(WriteOwnSlot, w_we_o |-> (!idle_o && w_q.valid && !killed_q &&
-                                         (w_waddr_o[WAddrW-1-:WSlotW] == w_q.idx)))
-  `OYX_ASSERT(StatAtFinishOnly, stat_valid_o |-> (state_q == F_FINISH) && (mode_q != MODE_ZERO ||
-                                                                     !killed_q))
+  `OYX_ASSERT(
+      WriteOwnSlot,
+      w_we_o |-> (!idle_o && w_q.valid && !killed_q && (w_waddr_o[WAddrW-1-:WSlotW] == w_q.idx)))
+  `OYX_ASSERT(StatAtFinishOnly,
+              stat_valid_o |-> (state_q == F_FINISH) && (mode_q != MODE_ZERO || !killed_q))
   `OYX_ASSERT(NoIssueUnfactored, mac_req_valid_o |-> (w_q.valid && !killed_q))
-  `OYX_ASSERT(WRowBehindColumn, (state_q == F_COLUMN) |-> (w_all_done_q || DimW'(wrow_q) <= DimW'(col_q) + 1'b1))
-  `OYX_ASSERT_NEVER(OpenCountWraps, (p_open_q == '1) || (s_open_q == '1) || (t_open_q == '1) ||
-                                    (rest_open_q == '1))
+  `OYX_ASSERT(WRowBehindColumn,
+              (state_q == F_COLUMN) |-> (w_all_done_q || DimW'(wrow_q) <= DimW'(col_q) + 1'b1))
+  `OYX_ASSERT_NEVER(OpenCountWraps,
+                    (p_open_q == '1) || (s_open_q == '1) || (t_open_q == '1) || (rest_open_q == '1))
 
 endmodule

@@ -10,36 +10,36 @@ module oyx_wht_factor_issue
     input logic rst_ni,
 
     // Operation being issued; without a product kind it is a sum over k
-    input logic                     product_i,
-    input logic                     forward_i,
-    input logic                     inverse_i,
-    input logic                     cross_i,
-    input logic [       DimW-2:0]   row_i,
-    input logic [       DimW-2:0]   col_i,
-    input logic                     group_i,
-    input logic [       DimW-2:0]   step_i,
-    input logic                     hi_i,
-    input logic                     paired_i,
-    input logic                     first_i,
-    input logic                     last_i,
-    input logic [   MacLanes-1:0]   lanes_i,
-    input logic [       DimW-1:0]   k_lo_i,
-    input logic [       DimW-1:0]   k_hi_i,
-    input logic [       RsqW-1:0]   y_product_i,
-    input logic [       RsqW-1:0]   y_inverse_i,
-    input wslot_t                   widx_i,
+    input  logic                    product_i,
+    input  logic                    forward_i,
+    input  logic                    inverse_i,
+    input  logic                    cross_i,
+    input  logic     [    DimW-2:0] row_i,
+    input  logic     [    DimW-2:0] col_i,
+    input  logic                    group_i,
+    input  logic     [    DimW-2:0] step_i,
+    input  logic                    hi_i,
+    input  logic                    paired_i,
+    input  logic                    first_i,
+    input  logic                    last_i,
+    input  logic     [MacLanes-1:0] lanes_i,
+    input  logic     [    DimW-1:0] k_lo_i,
+    input  logic     [    DimW-1:0] k_hi_i,
+    input  logic     [    RsqW-1:0] y_product_i,
+    input  logic     [    RsqW-1:0] y_inverse_i,
+    input  wslot_t                  widx_i,
     output mac_req_t                req_o,
 
     // L writes: product lanes by row, exact sums by entry
-    input logic                     lane_we_i,
-    input logic [   MacLanes-1:0]   lane_lanes_i,
-    input logic                     lane_group_i,
-    input logic [       DimW-2:0]   lane_col_i,
-    input wx_t  [   MacLanes-1:0]   lane_word_i,
-    input logic                     sum_we_i,
-    input logic [       DimW-2:0]   sum_row_i,
-    input logic [       DimW-2:0]   sum_col_i,
-    input wx_t                      sum_word_i
+    input logic                lane_we_i,
+    input logic [MacLanes-1:0] lane_lanes_i,
+    input logic                lane_group_i,
+    input logic [    DimW-2:0] lane_col_i,
+    input wx_t  [MacLanes-1:0] lane_word_i,
+    input logic                sum_we_i,
+    input logic [    DimW-2:0] sum_row_i,
+    input logic [    DimW-2:0] sum_col_i,
+    input wx_t                 sum_word_i
 );
 
   localparam int unsigned IdxW = DimW - 1;
@@ -100,6 +100,12 @@ module oyx_wht_factor_issue
   // Issue fields
   always_comb begin
     wx_t row_entry;
+    logic [DimW-1:0] k;
+    wx_t a;
+    wx_t b;
+    k = '0;
+    a = '0;
+    b = '0;
     req_o = '0;
     req_o.first = first_i;
     req_o.last = last_i;
@@ -118,7 +124,7 @@ module oyx_wht_factor_issue
       // L[j][k] times row k of W
       req_o.coef_src = COEF_LANES;
       for (int l = 0; l < MacLanes; l++) begin
-        req_o.lanes[l] = ({1'b0, group_i, 2'(l)} <= DimW'(step_i));
+        req_o.lanes[l]  = ({1'b0, group_i, 2'(l)} <= DimW'(step_i));
         req_o.sample[l] = half_cplx(row_entry, hi_i);
       end
     end else if (inverse_i) begin
@@ -133,10 +139,7 @@ module oyx_wht_factor_issue
       // Sums over k in one issue per step: lanes 2p and 2p + 1 take the low and high halves
       // of k = 2 step + p, and the sums weight the odd lanes by 2^12
       for (int l = 0; l < MacLanes; l++) begin
-        logic [DimW-1:0] k;
-        wx_t a;
-        wx_t b;
-        k = {step_i[1:0], 1'(l / 2)};
+        k = {1'b0, step_i[1:0], 1'(l / 2)};
         a = l_q[l_index(row_i, IdxW'(k))];
         b = cross_i ? l_q[l_index(col_i, IdxW'(k))] : a;
         req_o.lanes[l] = (k >= k_lo_i) && (k < k_hi_i);

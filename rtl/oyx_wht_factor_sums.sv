@@ -11,45 +11,45 @@ module oyx_wht_factor_sums
     input logic clear_i,
 
     // Scaled covariance entry or the held partial pivot, one cycle before the sums
-    input logic                addend_valid_i,
-    input logic                addend_partial_i,
-    input logic                addend_complex_i,
-    input logic signed [ 31:0] entry_re_i,
-    input logic signed [ 31:0] entry_im_i,
+    input logic                 addend_valid_i,
+    input logic                 addend_partial_i,
+    input logic                 addend_complex_i,
+    input logic signed [  31:0] entry_re_i,
+    input logic signed [  31:0] entry_im_i,
     input logic        [EW-1:0] e_i,
 
     // Lane sums of the operation due now
-    input logic                       sums_valid_i,
-    input logic                       sums_exact_i,
-    input acc_t        [MacLanes-1:0] sums_i,
+    input logic                sums_valid_i,
+    input logic                sums_exact_i,
+    input acc_t [MacLanes-1:0] sums_i,
 
     // Lane products rounded to W words
-    input  logic [      4:0]               lane_shift_i,
-    input  logic                           lane_invert_i,
-    output wx_t  [MacLanes-1:0]            lane_word_o,
+    input  logic [         4:0] lane_shift_i,
+    input  logic                lane_invert_i,
+    output wx_t  [MacLanes-1:0] lane_word_o,
 
     // Exact sums two cycles after their lanes
-    output logic                           exact_valid_o,
-    input  logic [      4:0]               exact_shift_i,
-    output wx_t                            exact_word_o,
-    input  logic                           partial_load_i,
-    input  logic                           pivot_load_i,
+    output logic       exact_valid_o,
+    input  logic [4:0] exact_shift_i,
+    output wx_t        exact_word_o,
+    input  logic       partial_load_i,
+    input  logic       pivot_load_i,
 
     // Pivot: floored, then its shift and RSQRT input
-    input  logic [     25:0]               fl_i,
-    input  logic                           diag_rule_i,
-    output logic                           pivot_valid_o,
-    output logic                           pivot_indefinite_o,
-    output logic                           pivot_floored_o,
-    output logic [      3:0]               pivot_u_o,
-    output logic [ RsqW-1:0]               pivot_f_o,
+    input  logic [    25:0] fl_i,
+    input  logic            diag_rule_i,
+    output logic            pivot_valid_o,
+    output logic            pivot_indefinite_o,
+    output logic            pivot_floored_o,
+    output logic [     3:0] pivot_u_o,
+    output logic [RsqW-1:0] pivot_f_o,
 
     // Magnitude sums of the W words of a row
-    input  logic                           row_valid_i,
-    input  logic [MacLanes-1:0]            row_lanes_i,
-    input  wword_t                         row_word_i,
-    output logic                           row_sum_valid_o,
-    output logic [     27:0]               row_sum_o
+    input  logic                  row_valid_i,
+    input  logic   [MacLanes-1:0] row_lanes_i,
+    input  wword_t                row_word_i,
+    output logic                  row_sum_valid_o,
+    output logic   [        27:0] row_sum_o
 );
 
   localparam int unsigned ExactW = 56;
@@ -67,7 +67,7 @@ module oyx_wht_factor_sums
 
   typedef struct packed {
     exact_t carry;
-    exact_t sum;
+    exact_t value;
   } carry_save_t;
 
   function automatic logic [LenW-1:0] bit_length(logic [PivotW-1:0] value);
@@ -83,7 +83,6 @@ module oyx_wht_factor_sums
   function automatic logic signed [WxW-1:0] round_sat(logic signed [AccW-1:0] value,
                                                       logic [4:0] shift);
     logic signed [AccW-1:0] kept;
-    logic signed [WxW+1:0] rounded;
     kept = value >>> shift;
     if (kept > AccW'((1 << WxW) - 2)) begin
       return WxW'((1 << (WxW - 1)) - 1);
@@ -91,8 +90,7 @@ module oyx_wht_factor_sums
     if (kept < -AccW'((1 << WxW) + 1)) begin
       return WxW'(1 << (WxW - 1));
     end
-    rounded = ((WxW + 2)'(kept) + 1'b1) >>> 1;
-    return rounded[WxW-1:0];
+    return WxW'((kept + 1'b1) >>> 1);
   endfunction
 
   // Entry times 2^(2e), clamped where the clamp cannot change a saturated result
@@ -110,7 +108,7 @@ module oyx_wht_factor_sums
 
   function automatic carry_save_t compress(exact_t a, exact_t b, exact_t c);
     carry_save_t result;
-    result.sum   = a ^ b ^ c;
+    result.value = a ^ b ^ c;
     result.carry = ((a & b) | (a & c) | (b & c)) << 1;
     return result;
   endfunction
@@ -126,8 +124,8 @@ module oyx_wht_factor_sums
     end
     first  = compress(addend, lane[0], lane[1]);
     second = compress(lane[2], lane[3], ExactW'(MacLanes));
-    third  = compress(first.sum, first.carry, second.sum);
-    return compress(third.sum, third.carry, second.carry);
+    third  = compress(first.value, first.carry, second.value);
+    return compress(third.value, third.carry, second.carry);
   endfunction
 
   // Addend register
@@ -150,16 +148,16 @@ module oyx_wht_factor_sums
 
   assign cs_re  = reduce(addend_re_q, sums_i, 1'b0);
   assign cs_im  = reduce(addend_im_q, sums_i, 1'b1);
-  assign low_re = (ChunkW + 1)'(cs_re.sum[ChunkW-1:0]) + (ChunkW + 1)'(cs_re.carry[ChunkW-1:0]);
-  assign low_im = (ChunkW + 1)'(cs_im.sum[ChunkW-1:0]) + (ChunkW + 1)'(cs_im.carry[ChunkW-1:0]);
+  assign low_re = (ChunkW + 1)'(cs_re.value[ChunkW-1:0]) + (ChunkW + 1)'(cs_re.carry[ChunkW-1:0]);
+  assign low_im = (ChunkW + 1)'(cs_im.value[ChunkW-1:0]) + (ChunkW + 1)'(cs_im.carry[ChunkW-1:0]);
 
-  logic                  half_valid_q;
-  logic     [ChunkW:0]   low_re_q;
-  logic     [ChunkW:0]   low_im_q;
-  logic     [ChunkW-1:0] high_re_q  [2];
-  logic     [ChunkW-1:0] high_im_q  [2];
-  exact_t                exact_re_q;
-  exact_t                exact_im_q;
+  logic                half_valid_q;
+  logic   [  ChunkW:0] low_re_q;
+  logic   [  ChunkW:0] low_im_q;
+  logic   [ChunkW-1:0] high_re_q    [2];
+  logic   [ChunkW-1:0] high_im_q    [2];
+  exact_t              exact_re_q;
+  exact_t              exact_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -175,16 +173,14 @@ module oyx_wht_factor_sums
     if (sums_valid_i && sums_exact_i) begin
       low_re_q     <= low_re;
       low_im_q     <= low_im;
-      high_re_q[0] <= cs_re.sum[ExactW-1:ChunkW];
+      high_re_q[0] <= cs_re.value[ExactW-1:ChunkW];
       high_re_q[1] <= cs_re.carry[ExactW-1:ChunkW];
-      high_im_q[0] <= cs_im.sum[ExactW-1:ChunkW];
+      high_im_q[0] <= cs_im.value[ExactW-1:ChunkW];
       high_im_q[1] <= cs_im.carry[ExactW-1:ChunkW];
     end
     if (half_valid_q) begin
-      exact_re_q <= {high_re_q[0] + high_re_q[1] + ChunkW'(low_re_q[ChunkW]),
-                     low_re_q[ChunkW-1:0]};
-      exact_im_q <= {high_im_q[0] + high_im_q[1] + ChunkW'(low_im_q[ChunkW]),
-                     low_im_q[ChunkW-1:0]};
+      exact_re_q <= {high_re_q[0] + high_re_q[1] + ChunkW'(low_re_q[ChunkW]), low_re_q[ChunkW-1:0]};
+      exact_im_q <= {high_im_q[0] + high_im_q[1] + ChunkW'(low_im_q[ChunkW]), low_im_q[ChunkW-1:0]};
     end
     if (exact_valid_o && partial_load_i) begin
       partial_q <= exact_re_q;
@@ -208,9 +204,9 @@ module oyx_wht_factor_sums
 
   // Floor the pivot
   exact_t fl_exact;
-  logic   floor_hit;
-  logic   pivot_valid_q;
-  logic   [PivotW-1:0] pivot_d_q;
+  logic floor_hit;
+  logic pivot_valid_q;
+  logic [PivotW-1:0] pivot_d_q;
 
   assign fl_exact  = ExactW'(fl_i);
   assign floor_hit = (exact_re_q < fl_exact);
@@ -256,29 +252,33 @@ module oyx_wht_factor_sums
 
   logic [RowSumW-1:0] row_sum;
 
+  // Magnitude of a part as its ones' complement plus its sign, summed carry-save
+  logic [2*MacLanes-1:0][RowSumW-1:0] part;
+  logic [2*MacLanes-1:0] negative;
+  logic [2*MacLanes:0][RowSumW-1:0] part_sum;
+  logic [2*MacLanes:0][RowSumW-1:0] part_carry;
+
   always_comb begin
-    logic [RowSumW-1:0] sum;
-    logic [RowSumW-1:0] carry;
-    logic [RowSumW-1:0] part;
-    logic [RowSumW-1:0] negatives;
-    sum = '0;
-    carry = '0;
-    negatives = '0;
     for (int p = 0; p < 2 * MacLanes; p++) begin
       logic signed [WxW-1:0] value;
-      logic [RowSumW-1:0] next_carry;
+      logic [WxW-1:0] flipped;
       value = p[0] ? row_word_q[p/2].im : row_word_q[p/2].re;
-      part = '0;
-      if (row_lanes_q[p/2]) begin
-        part = RowSumW'(value[WxW-1] ? ~value : value);
-        negatives = negatives + RowSumW'(value[WxW-1]);
-      end
-      next_carry = ((sum & carry) | (sum & part) | (carry & part)) << 1;
-      sum = sum ^ carry ^ part;
-      carry = next_carry;
+      flipped = value[WxW-1] ? ~value : value;
+      negative[p] = row_lanes_q[p/2] && value[WxW-1];
+      part[p] = row_lanes_q[p/2] ? RowSumW'(flipped) : '0;
     end
-    row_sum = sum + carry + negatives;
   end
+
+  assign part_sum[0]   = '0;
+  assign part_carry[0] = '0;
+
+  for (genvar p = 0; p < 2 * MacLanes; p++) begin : gen_part
+    assign part_sum[p+1] = part_sum[p] ^ part_carry[p] ^ part[p];
+    assign part_carry[p+1] = ((part_sum[p] & part_carry[p]) | (part_sum[p] & part[p]) |
+                              (part_carry[p] & part[p])) << 1;
+  end
+
+  assign row_sum = part_sum[2*MacLanes] + part_carry[2*MacLanes] + RowSumW'($countones(negative));
 
   always_ff @(posedge clk_i) begin
     if (row_valid_i) begin
