@@ -34,6 +34,7 @@ rtl/oyx_wht_mac.sv
 rtl/oyx_wht_stage.sv
 rtl/oyx_wht_factor_issue.sv
 rtl/oyx_wht_factor_sums.sv
+rtl/oyx_wht_factor_seq.sv
 rtl/oyx_wht_factor.sv
 rtl/oyx_wht_fold.sv
 rtl/oyx_wht.sv
