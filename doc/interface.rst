@@ -73,10 +73,12 @@ same fields as the write address channel, and rid, rdata, rresp, rlast,
 rvalid and rready. All names are prefixed with m_axi\_ and suffixed with _o
 or _i.
 
-oyx_top has two parameters, EqLayersPerCycle and DemapLayers. The released
-block keeps both at their default of 2, and the value 1 serves only a layout
-at reduced size (microarchitecture document, section Reduced equalizer for
-layout).
+oyx_top has three parameters, EqLayersPerCycle, DemapLayers and QrdLanes.
+The released block keeps EqLayersPerCycle and DemapLayers at their default
+of 2 and QrdLanes at its default of 8. Smaller values serve only a layout at
+reduced size (microarchitecture document, sections QR engine and Reduced
+equalizer for layout), and a build with QrdLanes below 8 takes only jobs with
+N up to QrdLanes.
 
 Reset
 ~~~~~

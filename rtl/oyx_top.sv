@@ -6,7 +6,9 @@ module oyx_top
     // Layers per cycle of the equalizer and the demapper, 1 only for a
     // reduced layout
     parameter int unsigned EqLayersPerCycle = 2,
-    parameter int unsigned DemapLayers = 2
+    parameter int unsigned DemapLayers = 2,
+    // QR lanes, fewer only for a reduced layout, which limits N to QrdLanes
+    parameter int unsigned QrdLanes = MaxN
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -359,7 +361,9 @@ module oyx_top
   logic                    qr_beat_valid;
   oyx_qr_pkg::filt_beat_t  qr_beat;
 
-  oyx_qrd u_qrd (
+  oyx_qrd #(
+      .Lanes(QrdLanes)
+  ) u_qrd (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .clear_i        (soft_clear),
