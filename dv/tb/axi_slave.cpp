@@ -51,7 +51,7 @@ void AxiSlave::drive(Pins& pins, uint64_t cycle) {
   // Choose ready gaps for this cycle
   arready_ = rng_.chance(profile.arready_gap) ? 0 : 1;
   awready_ = rng_.chance(profile.awready_gap) ? 0 : 1;
-  wready_ = rng_.chance(profile.wready_gap) ? 0 : 1;
+  wready_ = rng_.chance(profile.wready_gap) || hold_wready ? 0 : 1;
   pins.arready = arready_;
   pins.awready = awready_;
   pins.wready = wready_;
@@ -122,18 +122,8 @@ void AxiSlave::check_address(const char* channel, const AddrSnapshot& request, b
 
 void AxiSlave::accept_read(const AddrSnapshot& request, uint64_t cycle) {
   check_address("AR", request, true);
-  if (check_reads) {
-    for (int beat = 0; beat <= request.len; ++beat) {
-      const uint32_t addr = beat_addr(request.addr, beat);
-      if (allowed_[request.id & 1].count(addr / kBeatBytes) == 0) {
-        log_.error(fmt("AR ID %u burst at 0x%08x len %u reads beat 0x%08x outside every queued "
-                       "job's %s items",
-                       request.id, request.addr, request.len, addr,
-                       request.id == kArIdIq ? "IQ" : "H and noise"));
-        break;
-      }
-    }
-  }
+  const int owner =
+      claim_read ? claim_read(request.id, request.addr, request.len, ar_valid_cycle_, cycle) : -1;
   ++reads_outstanding_;
   ++stats.read_bursts;
   if (reads_outstanding_ > stats.max_reads_outstanding) {
@@ -148,7 +138,8 @@ void AxiSlave::accept_read(const AddrSnapshot& request, uint64_t cycle) {
   }
   const int wait = latency(profile.read_latency_min, profile.read_latency_max);
   read_queues_[request.id & 15].push_back(
-      ReadBurst{request.id, request.addr, request.len, 0, cycle + static_cast<uint64_t>(wait), false});
+      ReadBurst{request.id, request.addr, request.len, 0, cycle + static_cast<uint64_t>(wait), false,
+                owner});
 }
 
 void AxiSlave::attach_beat(WriteBurst& burst, const WriteBeat& beat, uint64_t cycle) {
@@ -166,6 +157,9 @@ void AxiSlave::attach_beat(WriteBurst& burst, const WriteBeat& beat, uint64_t cy
     }
   }
   burst.beats.push_back(beat);
+  if (on_write_beat) {
+    on_write_beat(burst.addr, index, burst.len, cycle);
+  }
   if (index == burst.len) {
     burst.resp = write_resp(burst);
     burst.resp_at =
@@ -185,6 +179,19 @@ uint64_t AxiSlave::response_wait(uint64_t cycle) const {
     return static_cast<uint64_t>(profile.write_latency_min);
   }
   return head.resp_at > cycle ? head.resp_at - cycle : 0;
+}
+
+bool AxiSlave::open_write_burst(uint32_t* addr, int* sent, int* len) const {
+  for (const WriteBurst& burst : writes_) {
+    const int beats = static_cast<int>(burst.beats.size());
+    if (beats > 0 && beats <= burst.len) {
+      *addr = burst.addr;
+      *sent = beats;
+      *len = burst.len;
+      return true;
+    }
+  }
+  return false;
 }
 
 void AxiSlave::accept_write(const AddrSnapshot& request, uint64_t cycle) {
@@ -209,7 +216,18 @@ void AxiSlave::accept_write(const AddrSnapshot& request, uint64_t cycle) {
   }
 }
 
-void AxiSlave::commit(const WriteBurst& burst) {
+void AxiSlave::commit(const WriteBurst& burst, uint64_t cycle) {
+  if (on_burst_done) {
+    WrittenBurst done{burst.addr, burst.len, burst.resp, cycle, {}};
+    for (int beat = 0; beat <= burst.len; ++beat) {
+      for (int byte = 0; byte < kBeatBytes; ++byte) {
+        if ((burst.beats[beat].strb >> byte) & 1u) {
+          done.bytes.push_back(beat_addr(burst.addr, beat) + static_cast<uint32_t>(byte));
+        }
+      }
+    }
+    on_burst_done(done);
+  }
   if (burst.resp != kRespOkay) {
     return;
   }
@@ -256,6 +274,9 @@ void AxiSlave::sample(const Pins& pins, uint64_t cycle, bool in_reset) {
   if (ar_waiting_ && (!pins.arvalid || std::memcmp(&ar, &ar_held_, sizeof ar) != 0)) {
     log_.error(fmt("AR changed while waiting for ARREADY (held 0x%08x, now valid %u 0x%08x)",
                    ar_held_.addr, pins.arvalid, pins.araddr));
+  }
+  if (pins.arvalid && !ar_waiting_) {
+    ar_valid_cycle_ = cycle;
   }
   if (pins.arvalid && arready_) {
     accept_read(ar, cycle);
@@ -322,6 +343,9 @@ void AxiSlave::sample(const Pins& pins, uint64_t cycle, bool in_reset) {
     if (r_resp_ != kRespOkay && !burst.failed) {
       burst.failed = true;
       error_events.push_back(ErrorEvent{true, burst.addr, r_resp_, cycle});
+      if (on_read_error) {
+        on_read_error(burst.owner, cycle);
+      }
     }
     ++burst.next_beat;
     if (burst.next_beat > burst.len) {
@@ -340,7 +364,7 @@ void AxiSlave::sample(const Pins& pins, uint64_t cycle, bool in_reset) {
       error_events.push_back(
           ErrorEvent{false, writes_.front().addr, writes_.front().resp, cycle});
     }
-    commit(writes_.front());
+    commit(writes_.front(), cycle);
     writes_.pop_front();
     b_active_ = false;
   }

@@ -6,7 +6,6 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
-#include <unordered_set>
 #include <vector>
 
 #include "log.h"
@@ -59,6 +58,15 @@ struct ErrorEvent {
   uint64_t cycle;
 };
 
+// A write burst as its response is accepted, with every strobed byte
+struct WrittenBurst {
+  uint32_t addr;
+  int len;
+  uint8_t resp;
+  uint64_t cycle;
+  std::vector<uint32_t> bytes;
+};
+
 struct AxiStats {
   uint64_t read_bursts = 0;
   uint64_t read_beats = 0;
@@ -91,13 +99,22 @@ class AxiSlave {
   // leave reset low and must be high from the second cycle on.
   int ready_grace = 1;
 
-  // Reads are checked against the beats that queued jobs may read, per ARID
-  bool check_reads = true;
-  void allow_read(uint8_t id, uint32_t addr) { allowed_[id & 1].insert(addr / kBeatBytes); }
-  void clear_allowed() {
-    allowed_[0].clear();
-    allowed_[1].clear();
-  }
+  // Called for every accepted W beat, with its index in the burst
+  std::function<void(uint32_t addr, int beat, int len, uint64_t cycle)> on_write_beat;
+
+  // Scoreboard hooks of the environment, apart from the observers of a test.
+  // claim_read names the owner of an AR burst, given the cycle in which its
+  // ARVALID rose, and the owner is handed back with the burst's first error beat.
+  std::function<int(uint8_t id, uint32_t addr, int len, uint64_t valid_cycle, uint64_t cycle)>
+      claim_read;
+  std::function<void(int owner, uint64_t cycle)> on_read_error;
+  std::function<void(const WrittenBurst&)> on_burst_done;
+
+  // Hold WREADY low, on top of the random gaps
+  bool hold_wready = false;
+
+  // First write burst that has sent some but not all of its W beats
+  bool open_write_burst(uint32_t* addr, int* sent, int* len) const;
 
   void add_error(const ErrorRange& range) { errors_.push_back(range); }
   void clear_errors() { errors_.clear(); }
@@ -123,6 +140,7 @@ class AxiSlave {
     int next_beat;
     uint64_t ready_at;
     bool failed;
+    int owner;
   };
 
   struct WriteBeat {
@@ -160,14 +178,13 @@ class AxiSlave {
   void accept_read(const AddrSnapshot& request, uint64_t cycle);
   void accept_write(const AddrSnapshot& request, uint64_t cycle);
   void attach_beat(WriteBurst& burst, const WriteBeat& beat, uint64_t cycle);
-  void commit(const WriteBurst& burst);
+  void commit(const WriteBurst& burst, uint64_t cycle);
   int latency(int low, int high) { return static_cast<int>(rng_.range(low, high)); }
 
   Memory& memory_;
   Rng& rng_;
   Log& log_;
   std::vector<ErrorRange> errors_;
-  std::unordered_set<uint32_t> allowed_[2];
 
   // Read side
   std::array<std::deque<ReadBurst>, 16> read_queues_;
@@ -195,6 +212,7 @@ class AxiSlave {
   AddrSnapshot ar_held_{};
   AddrSnapshot aw_held_{};
   DataSnapshot w_held_{};
+  uint64_t ar_valid_cycle_ = 0;
   bool reported_ready_low_ = false;
   int cycles_out_of_reset_ = 0;
 };

@@ -44,6 +44,14 @@ Env::Env(const EnvOptions& options)
       ++count;
     }
   };
+  axi.claim_read = [this](uint8_t id, uint32_t addr, int len, uint64_t valid_cycle,
+                          uint64_t cycle) { return claim_read(id, addr, len, valid_cycle, cycle); };
+  axi.on_read_error = [this](int owner, uint64_t cycle) {
+    if (owner >= 0 && jobs[owner].error_cycle == UINT64_MAX) {
+      jobs[owner].error_cycle = cycle;
+    }
+  };
+  axi.on_burst_done = [this](const WrittenBurst& burst) { burst_done(burst); };
 }
 
 void Env::tick() {
@@ -166,6 +174,12 @@ void Env::write(uint16_t addr, uint32_t data, bool* slverr, uint8_t strb) {
     log.error(fmt("unexpected PSLVERR on write 0x%03x data 0x%08x strobes 0x%x", addr, data,
                   strb));
   }
+
+  // Keep the access cycle of every ABORT and SOFT_RESET for the read check of killed jobs
+  if ((addr & 0xFFC) == kRegCtrl && strb == 0xF && !apb.slverr() &&
+      (data & (kCtrlAbort | kCtrlSoftReset)) != 0) {
+    kill_writes_.emplace_back(cycle_ - 1, data);
+  }
 }
 
 void Env::expect_reg(uint16_t addr, uint32_t expected, const std::string& what, uint32_t mask) {
@@ -208,9 +222,20 @@ int Env::add_job(JobSpec spec, bool write_inputs) {
   }
   job.bytes.swap(unique);
 
+  // Index the job's input beats and output bytes
+  auto items = std::make_unique<Items>();
   if (job.valid) {
-    input_beats(spec, [this](uint8_t id, uint32_t addr) { axi.allow_read(id, addr); });
+    input_beats(spec, [&items](uint8_t id, uint32_t addr, int prb) {
+      auto entry = items->beats[id & 1].emplace(addr / kBeatBytes, prb);
+      if (prb < entry.first->second) {
+        entry.first->second = prb;
+      }
+    });
+    for (const auto& entry : job.bytes) {
+      items->bytes.at(entry.first) = 1;
+    }
   }
+  items_.push_back(std::move(items));
   jobs.push_back(std::move(job));
   return static_cast<int>(jobs.size()) - 1;
 }
@@ -259,6 +284,7 @@ void Env::popped(const uint32_t words[8]) {
   std::copy(words, words + 8, job.record);
   job.popped = true;
   job.pop_cycle = cycle_;
+  job.done_cycle = std::min(job.done_cycle, cycle_);
   compare_record(job, words);
   order_.pop_front();
   if (visible_ > 0) {
@@ -396,6 +422,7 @@ int Env::observe() {
   // Records are posted in push order, so the first `level` jobs are complete
   for (; visible_ < level; ++visible_) {
     const int index = order_[visible_];
+    jobs[index].done_cycle = std::min(jobs[index].done_cycle, cycle_);
     if (jobs[index].expected_status == oyx::kStatusOk && !jobs[index].undefined_output &&
         jobs[index].alternative_status < 0) {
       check_job_memory(index, "record visible");
@@ -417,6 +444,7 @@ void Env::pop_record() {
   std::copy(words, words + 8, job.record);
   job.popped = true;
   job.pop_cycle = cycle_;
+  job.done_cycle = std::min(job.done_cycle, cycle_);
   compare_record(job, words);
   write(kRegCmplPop, rng.u32());
   order_.pop_front();
@@ -436,6 +464,7 @@ bool Env::poll() {
 }
 
 void Env::wait_level(int level, uint64_t timeout, const std::string& what) {
+  timeout = scaled(timeout);
   const uint64_t deadline = cycle_ + timeout;
   while (observe() < level) {
     if (cycle_ > deadline) {
@@ -455,12 +484,15 @@ std::string Env::state() {
 void Env::forget_pending() {
   for (const int index : order_) {
     jobs[index].undefined_output = true;
+    jobs[index].dropped = true;
+    jobs[index].done_cycle = std::min(jobs[index].done_cycle, cycle_);
   }
   order_.clear();
   visible_ = 0;
 }
 
 void Env::wait_all(uint64_t timeout, const std::string& what) {
+  timeout = scaled(timeout);
   const uint64_t deadline = cycle_ + timeout;
   while (!order_.empty()) {
     poll();
@@ -594,6 +626,250 @@ void Env::finish() {
   log.info(fmt("memory check: %llu expected bytes, %llu bytes committed by the block",
                static_cast<unsigned long long>(checked),
                static_cast<unsigned long long>(axi.stats.committed_bytes)));
+  check_job_traffic();
+}
+
+bool Env::in_flight(int index, uint64_t cycle) const {
+  const Job& job = jobs[index];
+  return job.valid && job.pushed && !job.dropped && job.done_cycle >= cycle;
+}
+
+int Env::claim_read(uint8_t id, uint32_t addr, int len, uint64_t valid_cycle, uint64_t cycle) {
+  ++read_bursts_checked_;
+  const uint32_t first = addr / kBeatBytes;
+  const char* stream = id == kArIdIq ? "IQ" : "H and noise";
+
+  // Jobs in flight whose items on this ARID hold every beat of the burst
+  auto holds = [&](int index, int* prb) {
+    const auto& beats = items_[index]->beats[id & 1];
+    *prb = -1;
+    for (int beat = 0; beat <= len; ++beat) {
+      const auto it = beats.find(first + static_cast<uint32_t>(beat));
+      if (it == beats.end()) {
+        return false;
+      }
+      *prb = std::max(*prb, it->second);
+    }
+    return true;
+  };
+  std::vector<std::pair<int, int>> owners;
+  for (const int index : order_) {
+    int prb = -1;
+    if (in_flight(index, cycle) && holds(index, &prb)) {
+      owners.emplace_back(index, prb);
+    }
+  }
+
+  if (owners.empty()) {
+    std::string where = "outside the items of every job";
+    for (size_t index = 0; index < jobs.size(); ++index) {
+      int prb = -1;
+      if (jobs[index].valid && holds(static_cast<int>(index), &prb)) {
+        where = fmt("inside the items of job tag %u, which is not in flight", jobs[index].spec.tag);
+        break;
+      }
+    }
+    log.error(fmt("AR ID %u burst at 0x%08x len %u is not inside the %s items of one job in "
+                  "flight: %s",
+                  id, addr, len, stream, where.c_str()));
+    return -1;
+  }
+  if (owners.size() > 1) {
+    ++shared_read_bursts_;
+    for (const auto& owner : owners) {
+      ++jobs[owner.first].shared_reads;
+    }
+    return -1;
+  }
+  jobs[owners[0].first].reads.push_back(JobRead{valid_cycle, id, owners[0].second, addr});
+  return owners[0].first;
+}
+
+void Env::burst_done(const WrittenBurst& burst) {
+  ++write_bursts_checked_;
+  if (burst.bytes.empty()) {
+    ++empty_write_bursts_;
+    return;
+  }
+
+  // Jobs in flight that own every strobed byte of the burst, in push order
+  std::vector<int> owners;
+  for (const int index : order_) {
+    if (!in_flight(index, burst.cycle)) {
+      continue;
+    }
+    const PageMap<uint8_t>& bytes = items_[index]->bytes;
+    const bool all = std::all_of(burst.bytes.begin(), burst.bytes.end(),
+                                 [&bytes](uint32_t addr) { return (bytes.get(addr) & 1) != 0; });
+    if (all) {
+      owners.push_back(index);
+    }
+  }
+  if (owners.empty()) {
+    uint32_t stray = burst.bytes.front();
+    for (const uint32_t addr : burst.bytes) {
+      const bool owned = std::any_of(order_.begin(), order_.end(), [&](int index) {
+        return in_flight(index, burst.cycle) && (items_[index]->bytes.get(addr) & 1) != 0;
+      });
+      if (!owned) {
+        stray = addr;
+        break;
+      }
+    }
+    log.error(fmt("write burst at 0x%08x len %u is not inside the LLR and SINR bytes of one job "
+                  "in flight: byte 0x%08x (%s)",
+                  burst.addr, burst.len, stray, locate(stray).c_str()));
+    return;
+  }
+
+  // Give the burst to the first owner that has written none of its bytes
+  int owner = -1;
+  for (const int index : owners) {
+    const PageMap<uint8_t>& bytes = items_[index]->bytes;
+    if (std::none_of(burst.bytes.begin(), burst.bytes.end(),
+                     [&bytes](uint32_t addr) { return (bytes.get(addr) & 2) != 0; })) {
+      owner = index;
+      break;
+    }
+  }
+  if (owner < 0) {
+    owner = owners.front();
+    for (const uint32_t addr : burst.bytes) {
+      if (items_[owner]->bytes.get(addr) & 2) {
+        log.error(fmt("write burst at 0x%08x len %u writes byte 0x%08x (%s) of job tag %u a "
+                      "second time",
+                      burst.addr, burst.len, addr, locate(addr).c_str(), jobs[owner].spec.tag));
+        break;
+      }
+    }
+  }
+  PageMap<uint8_t>& bytes = items_[owner]->bytes;
+  for (const uint32_t addr : burst.bytes) {
+    bytes.at(addr) |= 2;
+  }
+  Job& job = jobs[owner];
+  ++job.write_bursts;
+  if (burst.resp != kRespOkay && job.error_cycle == UINT64_MAX) {
+    job.error_cycle = burst.cycle;
+  }
+}
+
+uint64_t Env::kill_cycle(int index) const {
+  const Job& job = jobs[index];
+  const int status = job.expected_status;
+  if (status == oyx::kStatusAxiReadError || status == oyx::kStatusAxiWriteError) {
+    // An AXI error counts in the cycle after its beat or response
+    return job.error_cycle == UINT64_MAX ? UINT64_MAX : job.error_cycle + 1;
+  }
+
+  // The first ABORT or SOFT_RESET after the push that found the job started. A
+  // job with no read before any of them is taken as killed by the first.
+  const bool soft = status == oyx::kStatusSoftReset;
+  uint64_t first = UINT64_MAX;
+  for (const auto& write : kill_writes_) {
+    const bool kind = soft ? (write.second & kCtrlSoftReset) != 0
+                           : (write.second & (kCtrlAbort | kCtrlSoftReset)) == kCtrlAbort;
+    if (!kind || write.first < job.push_cycle || write.first > job.done_cycle) {
+      continue;
+    }
+    first = std::min(first, write.first);
+    const bool started = std::any_of(job.reads.begin(), job.reads.end(),
+                                     [&write](const JobRead& read) { return read.cycle <= write.first; });
+    if (started) {
+      return write.first;
+    }
+  }
+  return first;
+}
+
+void Env::check_job_traffic() {
+  int killed = 0;
+  for (size_t position = 0; position < jobs.size(); ++position) {
+    const int index = static_cast<int>(position);
+    const Job& job = jobs[position];
+    if (!job.pushed || job.dropped || !job.popped) {
+      continue;
+    }
+    const int status = job.expected_status;
+    const bool no_traffic =
+        status == oyx::kStatusFlushed || status == oyx::kStatusInvalidDescriptor;
+    if (no_traffic && (!job.reads.empty() || job.write_bursts > 0)) {
+      log.error(fmt("job tag %u completed with status %d, but made %zu read and %d write bursts",
+                    job.spec.tag, status, job.reads.size(), job.write_bursts));
+    }
+    const bool kill = status == oyx::kStatusAxiReadError || status == oyx::kStatusAxiWriteError ||
+                      status == oyx::kStatusAborted || status == oyx::kStatusSoftReset;
+    if (!kill) {
+      continue;
+    }
+    ++killed;
+    const uint64_t at = kill_cycle(index);
+    if (at == UINT64_MAX) {
+      log.error(fmt("job tag %u completed with status %d, but no cause for it was seen on the "
+                    "bus or in a CTRL write",
+                    job.spec.tag, status));
+      continue;
+    }
+
+    // PRB that each stream had requested by the kill, counting an ARVALID of that cycle
+    int reached[2] = {-1, -1};
+    for (const JobRead& read : job.reads) {
+      if (read.cycle <= at) {
+        reached[read.id & 1] = std::max(reached[read.id & 1], read.prb);
+      }
+    }
+
+    // The block commits to the next task pair of H and noise commands and the
+    // next PRB of IQ commands before they reach the AR channel, so each stream
+    // counts as having requested one such group past its last ARVALID
+    const JobSpec& spec = job.spec;
+    const int last_prb = spec.prb_start + spec.prb_count - 1;
+    const int pair_prbs = spec.two_occ ? 1 : 2;
+    const int h_pair = reached[0] < 0 ? 0 : (reached[0] - spec.prb_start) / pair_prbs + 1;
+    const int h_bound = spec.prb_start + (h_pair + 1) * pair_prbs - 1;
+    const int iq_bound = reached[1] < 0 ? spec.prb_start : reached[1] + 1;
+    const int bound = std::min(last_prb, std::max(h_bound, iq_bound));
+
+    int after = 0;
+    int last = -1;
+    int beyond = 0;
+    for (const JobRead& read : job.reads) {
+      if (read.cycle <= at) {
+        continue;
+      }
+      ++after;
+      last = std::max(last, read.prb);
+      if (read.prb > bound) {
+        if (beyond < 5) {
+          log.error(fmt("killed job tag %u (status %d at cycle %llu) requested the %s item of PRB "
+                        "%d at 0x%08x in cycle %llu, past PRB %d (H and noise had reached PRB %d "
+                        "and IQ PRB %d)",
+                        spec.tag, status, static_cast<unsigned long long>(at),
+                        read.id == kArIdIq ? "IQ" : "H or noise", read.prb, read.addr,
+                        static_cast<unsigned long long>(read.cycle), bound, reached[0],
+                        reached[1]));
+        }
+        ++beyond;
+      }
+    }
+    if (beyond > 5) {
+      log.error(fmt("killed job tag %u requested %d bursts past PRB %d", spec.tag, beyond, bound));
+    }
+
+    log.info(fmt("read check: killed job tag %u, status %d at cycle %llu, H and noise had reached "
+                 "PRB %d and IQ PRB %d, %d read bursts after the kill up to PRB %d (bound %d), %d "
+                 "write bursts in all",
+                 spec.tag, status, static_cast<unsigned long long>(at), reached[0], reached[1],
+                 after, last, bound, job.write_bursts));
+  }
+
+  log.info(fmt("read check: %llu read and %llu write bursts given to their jobs, %llu read bursts "
+               "shared by jobs with the same items, %llu write bursts without strobes, %d killed "
+               "jobs checked",
+               static_cast<unsigned long long>(read_bursts_checked_),
+               static_cast<unsigned long long>(write_bursts_checked_),
+               static_cast<unsigned long long>(shared_read_bursts_),
+               static_cast<unsigned long long>(empty_write_bursts_), killed));
 }
 
 void Env::report_decode() {

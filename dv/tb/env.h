@@ -7,6 +7,7 @@
 #include <functional>
 #include <memory>
 #include <string>
+#include <unordered_map>
 #include <utility>
 #include <vector>
 
@@ -77,8 +78,19 @@ struct EnvOptions {
   std::string test_name;
   DutOptions dut;
   uint64_t cycle_limit = 2000000;
+  // Factor on the cycle watchdog and on every wait of a test, for slower builds
+  uint64_t cycle_scale = 1;
   uint64_t print_pins = 0;
   bool strict_levels = false;
+};
+
+// An AR burst of a job: the cycle in which its ARVALID rose, its ARID, and
+// the PRB of its item (the highest, if it covers items of several PRBs)
+struct JobRead {
+  uint64_t cycle;
+  uint8_t id;
+  int prb;
+  uint32_t addr;
 };
 
 // One descriptor and what the scoreboard expects of it
@@ -101,6 +113,17 @@ struct Job {
   int alternative_status = -1;
   uint32_t record[8] = {};
   uint64_t pop_cycle = 0;
+
+  // Bus traffic that the scoreboard gave to the job. A burst inside the items
+  // of several jobs in flight (jobs pushed from one window) counts as shared.
+  std::vector<JobRead> reads;
+  int shared_reads = 0;
+  int write_bursts = 0;
+  // Cycle of the first error response of the job's bursts
+  uint64_t error_cycle = UINT64_MAX;
+  // Cycle in which the record was first seen, or the job was lost to a reset
+  uint64_t done_cycle = UINT64_MAX;
+  bool dropped = false;
 };
 
 class Env {
@@ -117,6 +140,7 @@ class Env {
   std::vector<Job> jobs;
 
   uint64_t cycle() const { return cycle_; }
+  uint64_t scaled(uint64_t cycles) const { return cycles * options_.cycle_scale; }
   const EnvOptions& options() const { return options_; }
   const char* dut_kind() const { return dut_->kind(); }
 
@@ -197,6 +221,28 @@ class Env {
  private:
   void compare_record(Job& job, const uint32_t words[8]);
   std::string locate(uint32_t addr) const;
+
+  // Per-job read and write check
+  int claim_read(uint8_t id, uint32_t addr, int len, uint64_t valid_cycle, uint64_t cycle);
+  void burst_done(const WrittenBurst& burst);
+  bool in_flight(int index, uint64_t cycle) const;
+  uint64_t kill_cycle(int index) const;
+  void check_job_traffic();
+
+  // Input beats (beat index to lowest PRB, per ARID) and output bytes of one
+  // job; a byte holds bit 0 if the job owns it and bit 1 once the job wrote it
+  struct Items {
+    std::unordered_map<uint32_t, int> beats[2];
+    PageMap<uint8_t> bytes{[](uint32_t) { return static_cast<uint8_t>(0); }};
+  };
+  std::vector<std::unique_ptr<Items>> items_;
+
+  // ABORT and SOFT_RESET writes to CTRL: access cycle and data
+  std::vector<std::pair<uint64_t, uint32_t>> kill_writes_;
+  uint64_t read_bursts_checked_ = 0;
+  uint64_t write_bursts_checked_ = 0;
+  uint64_t shared_read_bursts_ = 0;
+  uint64_t empty_write_bursts_ = 0;
 
   EnvOptions options_;
   std::unique_ptr<Dut> dut_;

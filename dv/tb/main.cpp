@@ -40,6 +40,12 @@ int main(int argc, char** argv) {
       options.dut.fault = value;
     } else if (plusarg(argv[arg], "+pins=", &value)) {
       options.print_pins = std::strtoull(value.c_str(), nullptr, 0);
+    } else if (plusarg(argv[arg], "+cycle_scale=", &value)) {
+      options.cycle_scale = std::strtoull(value.c_str(), nullptr, 0);
+      if (options.cycle_scale == 0) {
+        std::printf("FAIL +cycle_scale=%s must be a whole number from 1\n", value.c_str());
+        return 2;
+      }
     } else if (std::strcmp(argv[arg], "+strict_levels") == 0) {
       options.strict_levels = true;
     } else if (std::strcmp(argv[arg], "+list") == 0) {
@@ -64,12 +70,13 @@ int main(int argc, char** argv) {
     return 2;
   }
   options.test_name = test_name;
-  options.cycle_limit = test->cycle_limit;
+  options.cycle_limit = test->cycle_limit * options.cycle_scale;
   options.dut.seed = options.seed;
 
   Env env(options);
-  std::printf("TEST %s seed %llu on the %s\n", test_name.c_str(),
-              static_cast<unsigned long long>(options.seed), env.dut_kind());
+  std::printf("TEST %s seed %llu on the %s, watchdog %llu cycles\n", test_name.c_str(),
+              static_cast<unsigned long long>(options.seed), env.dut_kind(),
+              static_cast<unsigned long long>(options.cycle_limit));
   std::fflush(stdout);
   try {
     env.reset();

@@ -368,7 +368,7 @@ void ModelDut::start_job() {
   // Fetch every input beat, H and noise on ARID 0 and IQ on ARID 1
   const JobSpec spec = decode_words(desc_.data());
   std::set<uint32_t> beats[2];
-  input_beats(spec, [&](uint8_t id, uint32_t addr) { beats[id].insert(addr & kBeatMask); });
+  input_beats(spec, [&](uint8_t id, uint32_t addr, int) { beats[id].insert(addr & kBeatMask); });
   if (fault_ == "extra_read") {
     beats[0].insert((spec.h_base & kBeatMask) - 64 * kBeatBytes);
   }
@@ -426,6 +426,10 @@ void ModelDut::compute() {
       burst.strb.push_back(data.strb);
     }
     aw_todo_.push_back(burst);
+  }
+  if (fault_ == "double_write" && !aw_todo_.empty()) {
+    const Burst again = aw_todo_.front();
+    aw_todo_.push_back(again);
   }
   bursts_sent_ = 0;
   phase_ = Phase::kWrite;

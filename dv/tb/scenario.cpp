@@ -76,6 +76,7 @@ uint32_t read_at(Env& env, uint64_t edge, uint16_t addr, bool* slverr) {
 
 void wait_for(Env& env, const std::function<bool()>& done, uint64_t timeout,
               const std::string& what) {
+  timeout = env.scaled(timeout);
   const uint64_t deadline = env.cycle() + timeout;
   while (!done()) {
     if (env.cycle() > deadline) {
@@ -89,6 +90,7 @@ void wait_for(Env& env, const std::function<bool()>& done, uint64_t timeout,
 
 uint32_t wait_status(Env& env, const std::function<bool(uint32_t)>& done, uint64_t timeout,
                      const std::string& what) {
+  timeout = env.scaled(timeout);
   const uint64_t deadline = env.cycle() + timeout;
   for (;;) {
     const uint32_t status = env.read(kRegStatus);

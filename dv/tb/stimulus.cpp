@@ -303,7 +303,7 @@ void random_shape(JobSpec& spec, Rng& rng, const std::vector<std::pair<int, int>
   spec.level_shift = static_cast<int>(rng.below(4));
 }
 
-void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t)>& visit) {
+void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t, int)>& visit) {
   const int occasions = spec.two_occ ? 2 : 1;
   const uint32_t h_bytes = static_cast<uint32_t>(spec.m * spec.n * 4);
   const uint32_t iq_bytes = static_cast<uint32_t>(kRePerPrb * iq_pitch(spec.m) * 4);
@@ -313,15 +313,15 @@ void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t
       const uint32_t h_addr =
           spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
       for (uint32_t offset = 0; offset < h_bytes; offset += 32) {
-        visit(0, h_addr + offset);
+        visit(0, h_addr + offset, prb);
       }
     }
-    visit(0, spec.noise_base + p * spec.noise_prb_stride);
+    visit(0, spec.noise_base + p * spec.noise_prb_stride, prb);
     for (int sym = 0; sym < spec.s; ++sym) {
       const uint32_t iq_addr =
           spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
       for (uint32_t offset = 0; offset < iq_bytes; offset += 32) {
-        visit(1, iq_addr + offset);
+        visit(1, iq_addr + offset, prb);
       }
     }
   }

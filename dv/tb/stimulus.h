@@ -82,8 +82,8 @@ void place(JobSpec& spec, uint32_t window, Rng& rng, LlrLayout llr_layout = LlrL
 // Draw a random valid shape
 void random_shape(JobSpec& spec, Rng& rng, const std::vector<std::pair<int, int>>& shapes);
 
-// Every beat a valid job may read, with the ARID of its stream
-void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t)>& visit);
+// Every beat a valid job may read, with the ARID of its stream and the PRB of its item
+void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t, int)>& visit);
 
 // What the estimator sent, for the decoder
 struct JobTruth {

@@ -698,6 +698,14 @@ TB_TEST(job_sinr_layout, 2000000) {
   second.prb_count = 4;
   second.qm = 2;
   second.snr_db = 12;
+
+  // Give the second job inputs of its own, so that every read names one job
+  place(second, env.next_window(), env.rng);
+  second.llr_base = first.llr_base;
+  second.llr_sym_stride = first.llr_sym_stride;
+  second.llr_prb_stride = first.llr_prb_stride;
+  second.sinr_base = first.sinr_base;
+  second.sinr_prb_stride = first.sinr_prb_stride;
   JobSpec third = job_shape(2, 1, 2, 5, 30, 3, 2);
   place(third, env.next_window(), env.rng, LlrLayout::kPackedSymbolMajor);
   third.sinr_prb_stride = 32;
@@ -993,7 +1001,7 @@ int start_long_job(Env& env) {
   place(spec, env.next_window(), env.rng);
   const int job = env.add_job(spec);
   env.push(job);
-  const uint64_t deadline = env.cycle() + kJobTimeout;
+  const uint64_t deadline = env.cycle() + env.scaled(kJobTimeout);
   while (env.axi.stats.write_beats < 20 && env.cycle() < deadline) {
     env.tick();
   }
@@ -1088,7 +1096,7 @@ TB_TEST(soft_reset_mid_job, 4000000) {
     env.log.info("the soft reset finished before a push could be tried");
   }
   env.wait_all(kJobTimeout, "soft reset records");
-  const uint64_t deadline = env.cycle() + kJobTimeout;
+  const uint64_t deadline = env.cycle() + env.scaled(kJobTimeout);
   while (env.read(kRegStatus) & OYX_STATUS_SOFT_RESET_ACTIVE) {
     if (env.cycle() > deadline) {
       env.log.error("STATUS.SOFT_RESET_ACTIVE never cleared");
@@ -1116,7 +1124,7 @@ TB_TEST(reset_mid_job, 2000000) {
   place(spec, env.next_window(), env.rng);
   env.submit(spec);
   env.log.info("waiting for write traffic, then resetting");
-  const uint64_t deadline = env.cycle() + kJobTimeout;
+  const uint64_t deadline = env.cycle() + env.scaled(kJobTimeout);
   while (env.axi.stats.write_beats < 10 && env.cycle() < deadline) {
     env.tick();
   }

@@ -937,7 +937,7 @@ std::function<void(Env&)> disable_scenario(const std::vector<JobSpec>& specs, Pr
     }
 
     // Drain the started jobs, then give a waiting descriptor time to be taken
-    const uint64_t deadline = run.cycle() + kTimeout * count;
+    const uint64_t deadline = run.cycle() + run.scaled(kTimeout * count);
     while (status_jobs_active(run.read(kRegStatus)) != 0) {
       run.poll();
       if (run.cycle() > deadline) {
