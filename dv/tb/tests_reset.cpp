@@ -541,6 +541,47 @@ struct KillTraffic {
   uint64_t bytes_after = 0;
 };
 
+// Check that every LLR block and SINR report of a killed job is written in full or not at all
+void check_killed_blocks(Env& env, const JobSpec& placed) {
+  int whole = 0;
+  int untouched = 0;
+  int cut = 0;
+  auto check_item = [&env, &whole, &untouched, &cut](uint32_t base, uint32_t bytes,
+                                                     const std::string& what) {
+    uint32_t written = 0;
+    for (uint32_t offset = 0; offset < bytes; ++offset) {
+      written += env.write_count(base + offset) > 0 ? 1 : 0;
+    }
+    if (written == 0) {
+      ++untouched;
+    } else if (written == bytes) {
+      ++whole;
+    } else {
+      if (cut < 5) {
+        env.log.error(fmt("%s of the killed job at 0x%08x has %u of its %u bytes written",
+                          what.c_str(), base, written, bytes));
+      }
+      ++cut;
+    }
+  };
+  const uint32_t block = static_cast<uint32_t>(llr_block_bytes(placed));
+  for (int prb = placed.prb_start; prb < placed.prb_start + placed.prb_count; ++prb) {
+    const uint32_t p = static_cast<uint32_t>(prb);
+    for (int sym = 0; sym < placed.s; ++sym) {
+      const uint32_t base = placed.llr_base + static_cast<uint32_t>(sym) * placed.llr_sym_stride +
+                            p * placed.llr_prb_stride;
+      check_item(base, block, fmt("LLR block of PRB %d symbol %d", prb, sym));
+    }
+    for (int occ = 0; occ < (placed.two_occ ? 2 : 1); ++occ) {
+      const uint32_t base = placed.sinr_base + p * placed.sinr_prb_stride + 16u * occ;
+      check_item(base, 2u * placed.n, fmt("SINR report of PRB %d occasion %d", prb, occ));
+    }
+  }
+  env.log.info(fmt("killed job: %d LLR blocks and SINR reports written in full, %d untouched, "
+                   "%d cut",
+                   whole, untouched, cut));
+}
+
 void kill_with_queued_writes(Env& env, KillCause cause) {
   const bool abort = cause == KillCause::kAbort;
 
@@ -560,7 +601,7 @@ void kill_with_queued_writes(Env& env, KillCause cause) {
   const uint32_t window = placed.h_base & kWindowMask;
   const int next = add_placed(env, job_shape(2, 2, 4, 12, 100, 6, 5));
   int input_count = 0;
-  input_beats(placed, [&input_count](uint8_t, uint32_t) { ++input_count; });
+  input_beats(placed, [&input_count](uint8_t, uint32_t, int) { ++input_count; });
 
   // Count the killed job's traffic on both sides of the kill
   auto traffic = std::make_shared<KillTraffic>();
@@ -641,44 +682,7 @@ void kill_with_queued_writes(Env& env, KillCause cause) {
     env.log.error("fewer than 8 write bursts were outstanding at the kill");
   }
 
-  // Every LLR block and SINR report of the killed job is written in full or not at all
-  int whole = 0;
-  int untouched = 0;
-  int cut = 0;
-  auto check_item = [&env, &whole, &untouched, &cut](uint32_t base, uint32_t bytes,
-                                                     const std::string& what) {
-    uint32_t written = 0;
-    for (uint32_t offset = 0; offset < bytes; ++offset) {
-      written += env.write_count(base + offset) > 0 ? 1 : 0;
-    }
-    if (written == 0) {
-      ++untouched;
-    } else if (written == bytes) {
-      ++whole;
-    } else {
-      if (cut < 5) {
-        env.log.error(fmt("%s of the killed job at 0x%08x has %u of its %u bytes written",
-                          what.c_str(), base, written, bytes));
-      }
-      ++cut;
-    }
-  };
-  const uint32_t block = static_cast<uint32_t>(llr_block_bytes(placed));
-  for (int prb = placed.prb_start; prb < placed.prb_start + placed.prb_count; ++prb) {
-    const uint32_t p = static_cast<uint32_t>(prb);
-    for (int sym = 0; sym < placed.s; ++sym) {
-      const uint32_t base = placed.llr_base + static_cast<uint32_t>(sym) * placed.llr_sym_stride +
-                            p * placed.llr_prb_stride;
-      check_item(base, block, fmt("LLR block of PRB %d symbol %d", prb, sym));
-    }
-    for (int occ = 0; occ < (placed.two_occ ? 2 : 1); ++occ) {
-      const uint32_t base = placed.sinr_base + p * placed.sinr_prb_stride + 16u * occ;
-      check_item(base, 2u * placed.n, fmt("SINR report of PRB %d occasion %d", prb, occ));
-    }
-  }
-  env.log.info(fmt("killed job: %d LLR blocks and SINR reports written in full, %d untouched, "
-                   "%d cut",
-                   whole, untouched, cut));
+  check_killed_blocks(env, placed);
 
   // The final memory check fails on any byte written outside a job's own LLR and SINR bytes
   env.axi.clear_errors();
@@ -692,6 +696,127 @@ TB_TEST(kill_queued_writes_abort, 8000000) { kill_with_queued_writes(env, KillCa
 TB_TEST(kill_queued_writes_read_error, 8000000) {
   kill_with_queued_writes(env, KillCause::kReadError);
 }
+
+// ABORT or SOFT_RESET while a W burst of the job is partly sent
+
+namespace {
+
+struct OpenBurst {
+  uint32_t addr = 0;
+  int len = 0;
+  int sent_at_kill = 0;
+  int beats = 0;
+  int last_index = -1;
+  bool answered = false;
+};
+
+void kill_in_write_burst(Env& env, bool soft_reset) {
+  // Stretch every burst with WREADY gaps
+  env.axi.profile.wready_gap = 0.5;
+  env.axi.profile.write_latency_max = 120;
+
+  // A 2x2 256-QAM job writes 192-byte LLR blocks, each a burst of 6 or 7 beats
+  JobSpec spec = job_shape(2, 2, 8, 14, static_cast<int>(env.rng.below(kNumPrb - 30)), 30, 7);
+  spec.snr_db = 25;
+  place(spec, env.next_window(), env.rng, LlrLayout::kGaps);
+  const int victim = env.add_job(spec);
+  const JobSpec placed = env.jobs[victim].spec;
+  const int queued = add_placed(env, job_shape(2, 1, 6, 12, 40, 3, 5));
+  const int target = 1 + static_cast<int>(env.rng.below(5));
+  const uint64_t bursts = 3 + env.rng.below(120);
+
+  // Count the victim's write bursts and follow the beats of the one open at the kill
+  auto open = std::make_shared<OpenBurst>();
+  auto started = std::make_shared<uint64_t>(0);
+  env.axi.on_write_request = [started](uint32_t, int, uint64_t) { ++*started; };
+  env.axi.on_write_beat = [open](uint32_t addr, int beat, int len, uint64_t) {
+    if (open->len > 0 && addr == open->addr && len == open->len) {
+      ++open->beats;
+      open->last_index = beat;
+    }
+  };
+  env.axi.on_write_response = [open](uint32_t addr, int len, uint8_t, uint64_t) {
+    if (open->len > 0 && addr == open->addr && len == open->len) {
+      open->answered = true;
+    }
+  };
+
+  env.log.info(fmt("pushing %s, then the %s lands after W beat %d of a burst past burst %llu",
+                   placed.describe().c_str(), soft_reset ? "SOFT_RESET" : "ABORT", target,
+                   static_cast<unsigned long long>(bursts)));
+  env.write(kRegCtrl, kCtrlEnable);
+  env.push(victim);
+  wait_status(
+      env, [](uint32_t status) { return status_jobs_active(status) == 1; }, kTimeout,
+      "started job");
+  env.write(kRegCtrl, 0);
+  env.push(queued);
+
+  // Hold WREADY low once the burst has sent `target` beats, over the whole CTRL write
+  wait_for(
+      env,
+      [&env, open, started, target, bursts]() {
+        uint32_t addr = 0;
+        int sent = 0;
+        int len = 0;
+        if (*started < bursts || !env.axi.open_write_burst(&addr, &sent, &len) ||
+            sent != target) {
+          return false;
+        }
+        open->addr = addr;
+        open->len = len;
+        open->sent_at_kill = sent;
+        open->beats = sent;
+        return true;
+      },
+      kTimeout, fmt("a write burst with %d W beats sent", target));
+  env.axi.hold_wready = true;
+  env.write(kRegCtrl, soft_reset ? kCtrlSoftReset : kCtrlAbort);
+  const uint64_t kill = env.cycle() - 1;
+  env.run(env.rng.below(4));
+  env.axi.hold_wready = false;
+  env.log.info(fmt("%s in cycle %llu with burst 0x%08x at %d of its %d W beats and %d read and "
+                   "%d write bursts outstanding",
+                   soft_reset ? "SOFT_RESET" : "ABORT", static_cast<unsigned long long>(kill),
+                   open->addr, open->sent_at_kill, open->len + 1, env.axi.reads_outstanding(),
+                   env.axi.writes_outstanding()));
+  env.expect_killed(victim, soft_reset ? oyx::kStatusSoftReset : oyx::kStatusAborted);
+  if (soft_reset) {
+    env.jobs[queued].expected_status = oyx::kStatusFlushed;
+    env.wait_all(kTimeout, "records of the soft reset");
+  } else {
+    env.wait_level(1, kTimeout, "record of the killed job");
+    env.pop_record();
+  }
+
+  // The open burst sends every beat, WLAST on the last, and gets its response
+  if (!open->answered || open->beats != open->len + 1 || open->last_index != open->len) {
+    env.log.error(fmt("burst 0x%08x open at the kill ended with %d of its %d W beats%s",
+                      open->addr, open->beats, open->len + 1,
+                      open->answered ? "" : " and no response"));
+  } else {
+    env.log.info(fmt("burst 0x%08x sent its last %d W beats after the kill, WLAST on beat %d",
+                     open->addr, open->len + 1 - open->sent_at_kill, open->len + 1));
+  }
+  check_killed_blocks(env, placed);
+
+  // The next job runs bit-exact
+  if (soft_reset) {
+    wait_soft_reset_done(env);
+    env.write(kRegCtrl, kCtrlEnable);
+    run_job_list(env, {job_shape(2, 2, 4, 12, 90, 4, 6)}, "job after the soft reset");
+  } else {
+    env.log.info("enabling; the queued job must run normally");
+    env.write(kRegCtrl, kCtrlEnable);
+    env.wait_all(kTimeout, "job queued behind the abort");
+  }
+}
+
+}  // namespace
+
+TB_TEST(kill_in_write_burst_abort, 4000000) { kill_in_write_burst(env, false); }
+
+TB_TEST(kill_in_write_burst_soft_reset, 4000000) { kill_in_write_burst(env, true); }
 
 }  // namespace tb
 
