@@ -15,7 +15,16 @@ UNIT_TBS := dma qrd
 # Top-level tests, one per line of dv/tb/tests.txt, run through dv/tb/Makefile
 TOP_TESTS := dv/tb/tests.txt
 
-export UNIT_TBS TOP_TESTS
+# The reduced layout sizes of syn/config.mk: the QR unit testbench at two
+# lanes, and a short list of jobs with N up to 2 on a top level built with all
+# three settings, whose watchdogs are doubled because its jobs take up to twice
+# the cycles
+REDUCED_UNITS := qrd:LANES=2
+REDUCED_TESTS := dv/tb/tests_reduced.txt
+REDUCED_PARAMS := QrdLanes=2 EqLayersPerCycle=1 DemapLayers=1
+REDUCED_ARGS := +cycle_scale=2
+
+export UNIT_TBS TOP_TESTS REDUCED_UNITS REDUCED_TESTS REDUCED_PARAMS REDUCED_ARGS
 
 .PHONY: ci lint elab format test coverage formal mutants synth pnr model accuracy ranges corners
 

@@ -371,7 +371,7 @@ layer 0 wait in a register for those of layer 1. Report items and one-layer
 items still take one cycle. The demapper then keeps up with one two-layer
 item every two cycles, which is half the rate that the equalizer reaches at
 N = 8. On a testbench built with DemapLayers = 1
-(make -C dv/tb build BUILD=$PWD/build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
+(make -C dv/tb build BUILD=$PWD/build/tb_demap1 PARAMS=DemapLayers=1),
 the slot job of test perf_slot takes 318,235 cycles against the limit of
 184,000, so the reduced size serves layout only. At the top level you set it
 through the DemapLayers parameter of oyx_top, which reaches only oyx_demap.
@@ -537,8 +537,10 @@ The Lanes parameter of oyx_qrd sets the number of lanes and the width of the
 register file, and its default of 8 is the product. A build with fewer lanes
 takes jobs with N up to Lanes only, and the columns without a lane read as
 zero. make pnr lays out oyx_qrd with Lanes = 2, which syn/config.mk sets for
-that unit. make -C dv/unit/qrd test LANES=4 runs the unit testbench on a
-four-lane build with N limited to 4.
+that unit. At the top level you set it through the QrdLanes parameter of
+oyx_top, which reaches only oyx_qrd. make -C dv/unit/qrd test LANES=4 runs
+the unit testbench on a four-lane build with N limited to 4, and make test
+runs it with LANES=2.
 
 An 8 x 8 pair takes 560 lane cycles: 400 pass rows, 144 filter rows and 16
 coefficient cycles. busy_o is high from the first pass of a task until its
@@ -781,7 +783,7 @@ results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
    * - Build
      - Setting
    * - Verilator harness
-     - make -C dv/tb build BUILD=$PWD/build/tb_eq1 VERILATOR="verilator -GEqLayersPerCycle=1"
+     - make -C dv/tb build BUILD=$PWD/build/tb_eq1 PARAMS=EqLayersPerCycle=1
    * - Synthesis of oyx_eq alone
      - SYNTH_UNIT=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make synth
    * - Layout of oyx_eq

@@ -34,6 +34,11 @@ ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif
 
+# Parameters of oyx_top, for example PARAMS="QrdLanes=2 EqLayersPerCycle=1 DemapLayers=1"
+# for the reduced layout sizes; give such a build its own BUILD folder
+PARAMS ?=
+VFLAGS += $(addprefix -G,$(PARAMS))
+
 # Every run starts from random initial state
 RUN_ARGS := +verilator+rand+reset+2
 
