@@ -32,8 +32,9 @@ Running the plan
      - Yosys reads the whole design and fails on a latch, a combinational
        loop, a conflicting driver or an undriven wire
    * - ``make test``
-     - The unit testbenches in ``dv/unit/dma`` and ``dv/unit/qrd`` and every
-       top-level test of ``dv/tb/tests.txt``
+     - The unit testbenches in ``dv/unit/dma`` and ``dv/unit/qrd``, every
+       top-level test of ``dv/tb/tests.txt``, and the reduced layout sizes
+       described under Reduced layout sizes
    * - ``make coverage``
      - Every top-level test on a coverage build, then the line, branch and
        cover-point report described below
@@ -51,7 +52,7 @@ Running the plan
        repository, as described under Mutants
    * - ``make -C dv/tb selftest``
      - The top-level tests of the groups regs, top, corner, wide and recovery
-       on the model in place of the RTL, then the 12 faults of
+       on the model in place of the RTL, then the 13 faults of
        ``dv/tb/selftest.txt`` planted in that stand-in, each of which the
        checks must report. It runs outside CI.
    * - ``make gl-test``, ``make gl-reset``
@@ -152,11 +153,26 @@ Use cases
        ``abort_enabled``, ``abort_before_issue``, ``invalid_each_rule``,
        ``reset_mid_job``, ``soft_reset_mid_job``,
        ``kill_queued_writes_abort``, ``kill_queued_writes_read_error``,
+       ``kill_in_write_burst_abort``, ``kill_in_write_burst_soft_reset``,
        ``mix_random_recovery``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
        ``abort_with_jobs``, ``kill_with_writes_outstanding``,
        ``error_after_kill``, ``reset_mid_job``
+
+``kill_in_write_burst_abort`` and ``kill_in_write_burst_soft_reset`` write
+ABORT or SOFT_RESET while a W burst of a 30-PRB 2x2 256-QAM job is partly
+sent: its AW has been accepted, the number of W beats drawn from the seed
+(1 to 5) has been accepted, and WLAST has not. WREADY is low on half the
+cycles at random and is held low over the CTRL write, so the kill lands
+after exactly that beat. The burst must then send its other beats with WLAST
+on beat AWLEN + 1 and get its response, the job must write nothing outside
+its own LLR and SINR bytes and each of its blocks in full or not at all, its
+record must show ABORTED or SOFT_RESET, and the next job must be bit-exact
+(the job queued behind the abort, or a new job after the soft reset). The
+seeds in ``dv/tb/tests.txt`` place the kill after beats 1, 2, 4 and 5 of a
+7-beat burst for ABORT, and after beats 1, 2 and 3 of a 7-beat burst and
+beat 1 of a 5-beat burst for SOFT_RESET.
 
 Invariants
 ----------
@@ -181,14 +197,50 @@ Invariants
        of every byte. Each byte of a job that completes OK must be written
        exactly once, with the model's value, and a byte outside every job's
        LLR and SINR bytes must never be written. The bytes of a killed job
-       are not compared, so a killed job may write only its own bytes. The
-       ``kill_queued_writes_*`` tests, which kill a job with write blocks
-       queued, also check that each of its LLR blocks and SINR reports is
-       written in full or not at all. The AXI model fails a read outside the
-       H, noise and IQ items of the queued jobs.
+       are not compared. The per-job bus check below also fails a job,
+       killed or not, that writes one of its bytes twice. The
+       ``kill_queued_writes_*`` and ``kill_in_write_burst_*`` tests, which
+       kill a job with write blocks queued or a burst half sent, also check
+       that each of its LLR blocks and SINR reports is written in full or
+       not at all.
    * - The equalizer never reads a filter bank that the QR side is writing
      - The ``WriteOnlyQrBank`` and ``ReadOnlyEqBank`` assertions of
        ``oyx_fbuf`` in every test, and ``dv/formal/job_banks.sby``
+
+Per-job bus check
+-----------------
+
+Every top-level test gives each job its own address window, so the items of
+two jobs never share a beat, and the testbench gives every bus burst to the
+one job that it belongs to:
+
+* An AR burst belongs to the job in flight (pushed, and its record not yet
+  seen) whose H and noise items (ARID 0) or IQ items (ARID 1) hold every beat
+  of the burst. A burst that no such job holds fails the test, so a job
+  reads only its own items and never after its record is posted.
+* A write burst belongs, when its response is accepted, to the job in
+  flight whose LLR and SINR bytes hold every strobed byte. A burst that no
+  such job holds fails the test, and so does a byte that its job has
+  written before, also for a killed job.
+* A FLUSHED or INVALID_DESCRIPTOR job must make no burst at all.
+* A killed job may go on reading after the cycle in which its cause counts
+  (the access phase of the CTRL write, or the cycle after the error
+  response), but only the items of PRBs up to the furthest that either
+  stream had requested, as the interface specification states. A stream
+  has requested an item once its ARVALID was high in or before that cycle.
+  The block commits to the next task pair of H and noise commands and to the
+  next PRB of IQ commands before they show on the AR channel, so the check
+  also counts that group as requested.
+
+Jobs pushed twice from an unchanged window (``reg_window_keep``,
+``reg_push_back_to_back``) read the same items, so a read burst of theirs can
+belong to either job. Such a burst is counted as shared and left out of the
+killed-job rule, and a write burst goes to the first of them that has not yet
+written its bytes. The end of every test logs the bursts given to jobs, the
+shared ones and, for every killed job, the PRBs that its streams had reached
+at the kill and the reads that followed it. The model stand-in plants a
+double write (``double_write`` in ``dv/tb/selftest.txt``) that the check
+must report.
 
 Corner cases
 ------------
@@ -335,7 +387,8 @@ Resets
      - ``reg_reset_held_access``
      -
    * - Soft reset in mid-traffic
-     - ``soft_reset_mid_job``, ``soft_reset_four_jobs``
+     - ``soft_reset_mid_job``, ``soft_reset_four_jobs``,
+       ``kill_in_write_burst_soft_reset``
      - ``soft_reset_with_traffic``, ``soft_reset_clear``
    * - An access in the first cycle after a soft reset
      - ``soft_reset_first_cycle``
@@ -485,6 +538,22 @@ stalls on both sides, and a clear or reset with pairs in flight. It then runs
 32 back-to-back 8x8 pairs and fails above 640 cycles per pair or below 85%
 busy. The coverage of the unit testbenches is not measured.
 
+Reduced layout sizes
+--------------------
+
+``make pnr`` lays out oyx_qrd with two lanes, oyx_eq with one layer per
+cycle and oyx_demap with one layer. ``make test`` runs these settings after
+the product tests: ``dv/unit/qrd`` with ``LANES=2``, and the tests of
+``dv/tb/tests_reduced.txt`` on a top level built in ``build/tb_reduced``
+with ``PARAMS="QrdLanes=2 EqLayersPerCycle=1 DemapLayers=1"``. A two-lane
+QR engine takes N up to 2, so the list holds only jobs with N of 1 or 2: 2x2
+and 4x2 jobs with one and two occasions, odd task counts, one-PRB jobs with
+layer changes, an IQ read error and an abort and a soft reset inside a W
+burst. Their jobs take up to twice the cycles of the product, so they run
+with ``+cycle_scale=2``, which doubles the cycle watchdog of each test and
+every wait inside it. The slot job and every job with N above 2 are not run
+on the reduced sizes.
+
 Formal proofs
 -------------
 
@@ -572,6 +641,8 @@ The budget of 170 cycles per pair for filter formation alone is not
 measured. Only the whole pair (in ``dv/unit/qrd``) and the slot (in
 ``perf_slot``) are.
 
-No test places an ABORT inside a W burst. ``kill_queued_writes_abort``
-aborts with 8 write bursts outstanding, and the DMA, which does not look at
-kills, sends every burst of a killed job in full.
+The killed-job read rule of the per-job bus check counts one group of
+commands past the last ARVALID of each stream as requested, because the
+interface specification does not say when a request is made. A block that
+commits to more than that group would fail the check, and one that reads
+further than the specification allows but within that group would pass.

@@ -101,7 +101,7 @@ The targets are:
 | accuracy | The model against floating point over 2,000 channels |
 | corners | Rank-deficient, zero and weak-layer channels against floating point |
 | ranges | Range of every internal quantity against its format |
-| test | Unit testbenches and every top-level test of dv/tb/tests.txt |
+| test | Unit testbenches and every top-level test of dv/tb/tests.txt, then the reduced layout sizes: dv/unit/qrd at two lanes, and the jobs with N up to 2 of dv/tb/tests_reduced.txt on a top level with two QR lanes, one equalizer layer per cycle and one demapper layer, with doubled watchdogs |
 | coverage | The top-level tests on a coverage build: lines, branches and the test plan's cover points |
 | formal | SymbiYosys proofs of the descriptor queue, bank ownership, job slots and AXI counters |
 | mutants | The mutant table, each fault applied to a copy and run against its test |
@@ -241,22 +241,34 @@ reason.
   the smallest scaling shift at zero noise gives -14.5 dB on its layer (make
   corners, which fails if either gets 0.5 dB worse). MSE, SINR and gain stay
   right, so the LLRs of these layers are correctly scaled.
-- The reduced layout sizes (oyx_qrd Lanes, oyx_eq LayersPerCycle, oyx_demap
-  Layers) were checked by hand runs of the unit and top-level tests, not in
-  CI. They run the slot job in about 318,000 cycles, so err_slot_8x8_last_write
-  reaches its cycle watchdog on them, and they serve layout only.
+- make test runs the reduced layout sizes (oyx_top QrdLanes 2,
+  EqLayersPerCycle 1 and DemapLayers 1) only on the 8 tests of
+  dv/tb/tests_reduced.txt, whose jobs have N up to 2 because two QR lanes
+  take no more, and on dv/unit/qrd at two lanes. The slot job is not run on
+  them. With one equalizer or demapper layer it took about 318,000 cycles in
+  hand runs, over the 184,000 of the product, so these sizes serve layout
+  only.
 - The formal cover of a full 16-entry queue reservation is beyond the cover
   depth since pushes are copied over 8 cycles. Simulation reaches it
   (reg_overflow, limits_flush_soft_reset).
 - The 12 cover points listed as unreachable rest on bounds worked out from
   the specified arithmetic (one by an exhaustive check of RECIP), not on a
   proof. make coverage fails if one of them is ever hit.
-- The top-level read check accepts a read of any queued job's items, so it
-  cannot tell which job made a read, and for a killed job it does not check
-  that each byte is written only once. The model stand-in of the harness runs
-  one job at a time and cannot run the meet and kill tests.
-- No test aborts a job in the middle of a W burst. kill_queued_writes_abort
-  aborts with 8 write bursts outstanding.
+- Every top-level test gives each bus burst to the one job in flight whose
+  items hold it, and fails a read outside the job's own items, a write
+  outside its own LLR and SINR bytes, and a byte written twice by one job,
+  killed or not. Two jobs pushed from an unchanged window read the same
+  items, so their read bursts are counted as shared and are left out of the
+  rule for killed jobs (reg_window_keep, reg_push_back_to_back). That rule
+  counts the next task pair and the next IQ PRB past the last ARVALID of each
+  stream as requested at the kill, because the interface specification does
+  not say when a read is requested (doc/test_plan.rst, Per-job bus check).
+  The model stand-in of the harness runs one job at a time and cannot run
+  the meet and kill tests.
+- ABORT and SOFT_RESET inside a W burst are tested on one job shape, 2x2
+  256-QAM with 5- and 7-beat bursts, after beats 1 to 5
+  (kill_in_write_burst_abort and kill_in_write_burst_soft_reset, four seeds
+  each).
 - Coverage is measured on the top-level tests only. The branches that are
   not hit (1.0%) belong to the one-layer settings of oyx_eq and oyx_demap,
   and one line is the default arm of a complete case in oyx_regs_desc.
