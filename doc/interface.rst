@@ -630,7 +630,12 @@ completes in order with its status. Other jobs in flight are not affected by
 an AXI error of one job.
 
 A killed job can still read and write memory, but only its own items. The
-reads already requested for the job are all made in full. To keep the H and IQ
+reads already requested for the job are all made in full. A read counts as
+requested once its command has been accepted inside the block, which can be
+before its address appears on the bus. Seen at the AXI port, the H and noise
+reads of a killed job that start after the kill go at most one task pair
+beyond the pair of its last H or noise address issued before the kill, and
+its IQ reads at most one PRB beyond the PRB of its last IQ address. To keep the H and IQ
 streams of the job aligned, each stream can go on up to the PRB that the other
 had reached, so the block can also request the H and noise items of PRBs whose
 IQ it had requested, and the IQ items of PRBs whose H it had requested. Every

@@ -226,11 +226,10 @@ one job that it belongs to:
 * A killed job may go on reading after the cycle in which its cause counts
   (the access phase of the CTRL write, or the cycle after the error
   response), but only the items of PRBs up to the furthest that either
-  stream had requested, as the interface specification states. A stream
-  has requested an item once its ARVALID was high in or before that cycle.
-  The block commits to the next task pair of H and noise commands and to the
-  next PRB of IQ commands before they show on the AR channel, so the check
-  also counts that group as requested.
+  stream had requested, as the interface specification states, and at most
+  one task pair of H and noise items and one PRB of IQ items beyond the last
+  address each stream had issued on the AR channel in or before that
+  cycle.
 
 Jobs pushed twice from an unchanged window (``reg_window_keep``,
 ``reg_push_back_to_back``) read the same items, so a read burst of theirs can

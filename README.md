@@ -259,10 +259,7 @@ reason.
   outside its own LLR and SINR bytes, and a byte written twice by one job,
   killed or not. Two jobs pushed from an unchanged window read the same
   items, so their read bursts are counted as shared and are left out of the
-  rule for killed jobs (reg_window_keep, reg_push_back_to_back). That rule
-  counts the next task pair and the next IQ PRB past the last ARVALID of each
-  stream as requested at the kill, because the interface specification does
-  not say when a read is requested (doc/test_plan.rst, Per-job bus check).
+  rule for killed jobs (reg_window_keep, reg_push_back_to_back).
   The model stand-in of the harness runs one job at a time and cannot run
   the meet and kill tests.
 - ABORT and SOFT_RESET inside a W burst are tested on one job shape, 2x2
