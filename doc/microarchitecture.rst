@@ -490,9 +490,14 @@ before it has read its last filter row, so loading overlaps the previous
 pair. Pass 2 write-backs have priority over rows from aug on the single
 write port.
 
-Eight lanes each hold four 26 x 26 multipliers, split over two stages, and
-one lane cycle handles one row. The lane cycle takes its operands in the
-stage after the register file output is registered:
+Eight lanes each form one complex product per cycle, and one lane cycle
+handles one row. A lane takes its operands in the stage after the register
+file output is registered, and forms their 27-bit sums in the same stage.
+The product then takes three real multipliers of 26 x 27 bits, k1, k2 and
+k3 as in the equalizer, with the first operand of the table below as c + jd
+and the second as a + jb. Each multiply is split over two stages, and a last
+stage combines them. The result is the same integer as with four
+multipliers. The lane cycles are:
 
 .. list-table::
    :header-rows: 1

@@ -36,6 +36,8 @@ module oyx_qrd_lane
 
   localparam int unsigned RoundShift = AFrac;
   localparam int unsigned RoundW = ProductW - RoundShift;
+  localparam int unsigned OperandSumW = OperandW + 1;
+  localparam int unsigned TermW = OperandW + OperandSumW;
   localparam logic [LaneW-1:0] LaneIndex = LaneW'(Index);
   localparam logic signed [AW-1:0] AMax = {1'b0, {(AW - 1) {1'b1}}};
   localparam logic signed [AW-1:0] AMin = {1'b1, {(AW - 1) {1'b0}}};
@@ -49,19 +51,35 @@ module oyx_qrd_lane
   cplx_op_t [NumCtx-1:0] coef_d;
   cplx_op_t [NumCtx-1:0] coef_q;
 
+  // Operand c + jd with the sums that its products need
+  typedef struct packed {
+    logic signed [OperandW-1:0]    c;
+    logic signed [OperandSumW-1:0] d_minus_c;
+    logic signed [OperandSumW-1:0] c_plus_d;
+  } coef_terms_t;
+
+  // Operand a + jb with a + b
+  typedef struct packed {
+    logic signed [OperandW-1:0]    a;
+    logic signed [OperandW-1:0]    b;
+    logic signed [OperandSumW-1:0] a_plus_b;
+  } sample_terms_t;
+
   // Operand stage
-  cplx_op_t              own_op;
-  cplx_op_t              own_conj;
-  logic                  use_coef;
-  logic                  use_conj;
-  cplx_op_t              u_d;
-  cplx_op_t              u_q;
-  cplx_op_t              v_d;
-  cplx_op_t              v_q;
-  cplx_a_t               own3_q;
-  cplx_a_t               own4_q;
-  cplx_a_t               own5_q;
-  cplx_a_t               own6_q;
+  cplx_op_t      own_op;
+  cplx_op_t      own_conj;
+  logic          use_coef;
+  logic          use_conj;
+  cplx_op_t      u;
+  cplx_op_t      v;
+  coef_terms_t   u_d;
+  coef_terms_t   u_q;
+  sample_terms_t v_d;
+  sample_terms_t v_q;
+  cplx_a_t       own3_q;
+  cplx_a_t       own4_q;
+  cplx_a_t       own5_q;
+  cplx_a_t       own6_q;
 
   assign own_op.re = OperandW'(own_i.re);
   assign own_op.im = OperandW'(own_i.im);
@@ -72,8 +90,16 @@ module oyx_qrd_lane
       (ctl2_i.op == LANE_STREAM);
   assign use_conj = (ctl2_i.op == LANE_HOLD) || (ctl2_i.op == LANE_STREAM);
 
-  assign u_d = use_coef ? coef_q[ctl2_i.ctx] : own_op;
-  assign v_d = use_conj ? own_conj : broadcast_i;
+  assign u = use_coef ? coef_q[ctl2_i.ctx] : own_op;
+  assign v = use_conj ? own_conj : broadcast_i;
+
+  // Form the operand sums
+  assign u_d.c = u.re;
+  assign u_d.d_minus_c = OperandSumW'(u.im) - OperandSumW'(u.re);
+  assign u_d.c_plus_d = OperandSumW'(u.re) + OperandSumW'(u.im);
+  assign v_d.a = v.re;
+  assign v_d.b = v.im;
+  assign v_d.a_plus_b = OperandSumW'(v.re) + OperandSumW'(v.im);
 
   always_ff @(posedge clk_i) begin
     u_q    <= u_d;
@@ -84,58 +110,49 @@ module oyx_qrd_lane
     own6_q <= own5_q;
   end
 
-  // Real products over two stages
-  logic signed [ProductW-1:0] prod_rr;
-  logic signed [ProductW-1:0] prod_ii;
-  logic signed [ProductW-1:0] prod_ri;
-  logic signed [ProductW-1:0] prod_ir;
+  // Three real products over two stages
+  logic signed [TermW-1:0] k1;
+  logic signed [TermW-1:0] k2;
+  logic signed [TermW-1:0] k3;
 
   oyx_qrd_mul #(
       .AW(OperandW),
-      .BW(OperandW)
-  ) u_mul_rr (
+      .BW(OperandSumW)
+  ) u_mul_k1 (
       .clk_i(clk_i),
-      .a_i  (u_q.re),
-      .b_i  (v_q.re),
-      .p_o  (prod_rr)
+      .a_i  (u_q.c),
+      .b_i  (v_q.a_plus_b),
+      .p_o  (k1)
   );
 
   oyx_qrd_mul #(
       .AW(OperandW),
-      .BW(OperandW)
-  ) u_mul_ii (
+      .BW(OperandSumW)
+  ) u_mul_k2 (
       .clk_i(clk_i),
-      .a_i  (u_q.im),
-      .b_i  (v_q.im),
-      .p_o  (prod_ii)
+      .a_i  (v_q.a),
+      .b_i  (u_q.d_minus_c),
+      .p_o  (k2)
   );
 
   oyx_qrd_mul #(
       .AW(OperandW),
-      .BW(OperandW)
-  ) u_mul_ri (
+      .BW(OperandSumW)
+  ) u_mul_k3 (
       .clk_i(clk_i),
-      .a_i  (u_q.re),
-      .b_i  (v_q.im),
-      .p_o  (prod_ri)
+      .a_i  (v_q.b),
+      .b_i  (u_q.c_plus_d),
+      .p_o  (k3)
   );
 
-  oyx_qrd_mul #(
-      .AW(OperandW),
-      .BW(OperandW)
-  ) u_mul_ir (
-      .clk_i(clk_i),
-      .a_i  (u_q.im),
-      .b_i  (v_q.re),
-      .p_o  (prod_ir)
-  );
-
-  // Complex sums
+  // Combine the complex product
+  // The parts of a product of two operands fit ProductW, so the top bit of
+  // the term sums is dropped.
   cplx_prod_t prod_d;
   cplx_prod_t prod_q;
 
-  assign prod_d.re = prod_rr - prod_ii;
-  assign prod_d.im = prod_ri + prod_ir;
+  assign prod_d.re = ProductW'(k1 - k3);
+  assign prod_d.im = ProductW'(k1 + k2);
 
   always_ff @(posedge clk_i) begin
     prod_q <= prod_d;

@@ -51,7 +51,7 @@ A bit-exact C++ model ships with it.
 - Pipelined for 384 MHz on ASAP7. The whole block meets the clock in
   synthesis, and every unit laid out so far meets it after routing. The
   equalizer and the demapper run without internal stalls, and the equalizer
-  forms each complex product with three real multipliers.
+  and the QR lanes form each complex product with three real multipliers.
 
 The ports, registers, memory layouts and records are specified in
 [doc/interface.rst](doc/interface.rst), and the units and the exact

@@ -33,7 +33,7 @@ module equal to the original on every run instead.
 | 20 | rtl/oyx_aug_rows.sv | 120 | data | `fetch_active_d = 1'b0;` | `fetch_active_d = 1'b1;` | tb/job_4x4_64qam | |
 | 21 | rtl/oyx_filt.sv | 192 | data | `assign abs_re_d      = (sum.re < 0) ? SumW'(-sum.re) : SumW'(sum.re);` | `assign abs_re_d      = (sum.re <= 0) ? SumW'(-sum.re) : SumW'(sum.re);` | unit/qrd | equivalent: a zero sum negates to zero, so the absolute value is unchanged (eqy on oyx_filt) |
 | 22 | rtl/oyx_dma.sv | 173 | data | `assign m_axi_arqos_o = '0;` | `assign m_axi_arqos_o = '1;` | unit/dma | |
-| 23 | rtl/oyx_qrd_lane.sv | 73 | data | `assign use_conj = (ctl2_i.op == LANE_HOLD) \|\| (ctl2_i.op == LANE_STREAM);` | `assign use_conj = (ctl2_i.op != LANE_HOLD) \|\| (ctl2_i.op == LANE_STREAM);` | unit/qrd | |
+| 23 | rtl/oyx_qrd_lane.sv | 91 | data | `assign use_conj = (ctl2_i.op == LANE_HOLD) \|\| (ctl2_i.op == LANE_STREAM);` | `assign use_conj = (ctl2_i.op != LANE_HOLD) \|\| (ctl2_i.op == LANE_STREAM);` | unit/qrd | |
 | 24 | rtl/oyx_rsqrt.sv | 203 | data | `((d_meta_q.op == RSQ_OP_RSQRT) ? PartW'(1 << (RsqrtYShift - 1)) :` | `((d_meta_q.op != RSQ_OP_RSQRT) ? PartW'(1 << (RsqrtYShift - 1)) :` | unit/qrd | |
 | 25 | rtl/oyx_demap.sv | 262 | data | `folded = neg ? ~z : z;` | `folded = neg ? z : z;` | tb/mix_shapes | |
 | 26 | rtl/oyx_qrd_seq.sv | 463 | data | `head_d         = 1'b0;` | `head_d         = 1'b1;` | unit/qrd | |
