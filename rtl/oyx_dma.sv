@@ -41,52 +41,11 @@ module oyx_dma
     output slot_t                wr_err_slot_o,
     output addr_t                wr_err_addr_o,
 
-    // AXI write address
-    output logic  [ AxiIdW-1:0] m_axi_awid_o,
-    output addr_t               m_axi_awaddr_o,
-    output logic  [AxiLenW-1:0] m_axi_awlen_o,
-    output logic  [        2:0] m_axi_awsize_o,
-    output logic  [        1:0] m_axi_awburst_o,
-    output logic                m_axi_awlock_o,
-    output logic  [        3:0] m_axi_awcache_o,
-    output logic  [        2:0] m_axi_awprot_o,
-    output logic  [        3:0] m_axi_awqos_o,
-    output logic                m_axi_awvalid_o,
-    input  logic                m_axi_awready_i,
-
-    // AXI write data
-    output beat_t m_axi_wdata_o,
-    output strb_t m_axi_wstrb_o,
-    output logic  m_axi_wlast_o,
-    output logic  m_axi_wvalid_o,
-    input  logic  m_axi_wready_i,
-
-    // AXI write response
-    input  logic [AxiIdW-1:0] m_axi_bid_i,
-    input  logic [       1:0] m_axi_bresp_i,
-    input  logic              m_axi_bvalid_i,
-    output logic              m_axi_bready_o,
-
-    // AXI read address
-    output logic  [ AxiIdW-1:0] m_axi_arid_o,
-    output addr_t               m_axi_araddr_o,
-    output logic  [AxiLenW-1:0] m_axi_arlen_o,
-    output logic  [        2:0] m_axi_arsize_o,
-    output logic  [        1:0] m_axi_arburst_o,
-    output logic                m_axi_arlock_o,
-    output logic  [        3:0] m_axi_arcache_o,
-    output logic  [        2:0] m_axi_arprot_o,
-    output logic  [        3:0] m_axi_arqos_o,
-    output logic                m_axi_arvalid_o,
-    input  logic                m_axi_arready_i,
-
-    // AXI read data
-    input  logic  [AxiIdW-1:0] m_axi_rid_i,
-    input  beat_t              m_axi_rdata_i,
-    input  logic  [       1:0] m_axi_rresp_i,
-    input  logic               m_axi_rlast_i,
-    input  logic               m_axi_rvalid_i,
-    output logic               m_axi_rready_o
+    // AXI master
+    output axi_rd_req_t axi_rd_req_o,
+    input  axi_rd_rsp_t axi_rd_rsp_i,
+    output axi_wr_req_t axi_wr_req_o,
+    input  axi_wr_rsp_t axi_wr_rsp_i
 );
 
   logic [NumSlots-1:0] rd_busy;
@@ -112,59 +71,24 @@ module oyx_dma
       .rd_err_valid_o (rd_err_valid_o),
       .rd_err_slot_o  (rd_err_slot_o),
       .rd_err_addr_o  (rd_err_addr_o),
-      .m_axi_arid_o   (m_axi_arid_o),
-      .m_axi_araddr_o (m_axi_araddr_o),
-      .m_axi_arlen_o  (m_axi_arlen_o),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_rid_i    (m_axi_rid_i),
-      .m_axi_rdata_i  (m_axi_rdata_i),
-      .m_axi_rresp_i  (m_axi_rresp_i),
-      .m_axi_rlast_i  (m_axi_rlast_i),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o)
+      .axi_req_o      (axi_rd_req_o),
+      .axi_rsp_i      (axi_rd_rsp_i)
   );
 
   oyx_dma_wr u_wr (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .wr_valid_i     (wr_valid_i),
-      .wr_i           (wr_i),
-      .wr_ready_o     (wr_ready_o),
-      .slot_busy_o    (wr_busy),
-      .wr_err_valid_o (wr_err_valid_o),
-      .wr_err_slot_o  (wr_err_slot_o),
-      .wr_err_addr_o  (wr_err_addr_o),
-      .m_axi_awid_o   (m_axi_awid_o),
-      .m_axi_awaddr_o (m_axi_awaddr_o),
-      .m_axi_awlen_o  (m_axi_awlen_o),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_wdata_o  (m_axi_wdata_o),
-      .m_axi_wstrb_o  (m_axi_wstrb_o),
-      .m_axi_wlast_o  (m_axi_wlast_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .wr_valid_i    (wr_valid_i),
+      .wr_i          (wr_i),
+      .wr_ready_o    (wr_ready_o),
+      .slot_busy_o   (wr_busy),
+      .wr_err_valid_o(wr_err_valid_o),
+      .wr_err_slot_o (wr_err_slot_o),
+      .wr_err_addr_o (wr_err_addr_o),
+      .axi_req_o     (axi_wr_req_o),
+      .axi_rsp_i     (axi_wr_rsp_i)
   );
-
-  // Fixed burst attributes
-  assign m_axi_awsize_o = AxiSizeBeat;
-  assign m_axi_awburst_o = AxiBurstIncr;
-  assign m_axi_awlock_o = 1'b0;
-  assign m_axi_awcache_o = AxiCacheDefault;
-  assign m_axi_awprot_o = '0;
-  assign m_axi_awqos_o = '0;
-  assign m_axi_arsize_o = AxiSizeBeat;
-  assign m_axi_arburst_o = AxiBurstIncr;
-  assign m_axi_arlock_o = 1'b0;
-  assign m_axi_arcache_o = AxiCacheDefault;
-  assign m_axi_arprot_o = '0;
-  assign m_axi_arqos_o = '0;
 
   assign slot_idle_o = ~(rd_busy | wr_busy);
   assign idle_o = &slot_idle_o;
@@ -203,7 +127,9 @@ module oyx_dma
   `OYX_ASSERT(TakenMakesBusy, (taken_q & slot_idle_o) == '0)
 `endif
 
-  `OYX_ASSERT(IdleMeansQuiet, idle_o |-> (!m_axi_arvalid_o && !m_axi_awvalid_o && !m_axi_wvalid_o))
+  `OYX_ASSERT(
+      IdleMeansQuiet,
+      idle_o |-> (!axi_rd_req_o.ar_valid && !axi_wr_req_o.aw_valid && !axi_wr_req_o.w_valid))
   `OYX_ASSERT_NEVER(BeatsCollide, hn_beat_valid_o && iq_beat_valid_o)
 
 endmodule

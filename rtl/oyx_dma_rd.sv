@@ -35,20 +35,9 @@ module oyx_dma_rd
     output slot_t                rd_err_slot_o,
     output addr_t                rd_err_addr_o,
 
-    // AXI read address
-    output logic  [ AxiIdW-1:0] m_axi_arid_o,
-    output addr_t               m_axi_araddr_o,
-    output logic  [AxiLenW-1:0] m_axi_arlen_o,
-    output logic                m_axi_arvalid_o,
-    input  logic                m_axi_arready_i,
-
-    // AXI read data
-    input  logic  [AxiIdW-1:0] m_axi_rid_i,
-    input  beat_t              m_axi_rdata_i,
-    input  logic  [       1:0] m_axi_rresp_i,
-    input  logic               m_axi_rlast_i,
-    input  logic               m_axi_rvalid_i,
-    output logic               m_axi_rready_o
+    // AXI read channels
+    output axi_rd_req_t axi_req_o,
+    input  axi_rd_rsp_t axi_rsp_i
 );
 
   localparam logic [CreditW-1:0] CreditCap[NumStreams] = '{
@@ -272,7 +261,7 @@ module oyx_dma_rd
   end
 
   // Pick one burst per cycle, H and noise first
-  assign ar_free = !arvalid_q || m_axi_arready_i;
+  assign ar_free = !arvalid_q || axi_rsp_i.ar_ready;
   assign ar_room = (out_q != RdOutW'(MaxReadsOutstanding));
   assign grant[StreamHn] = ar_free && ar_room && can_issue[StreamHn];
   assign grant[StreamIq] = ar_free && ar_room && can_issue[StreamIq] && !can_issue[StreamHn];
@@ -282,7 +271,7 @@ module oyx_dma_rd
     araddr_d  = araddr_q;
     arlen_d   = arlen_q;
     arid_d    = arid_q;
-    if (m_axi_arready_i) begin
+    if (axi_rsp_i.ar_ready) begin
       arvalid_d = 1'b0;
     end
     for (int s = 0; s < NumStreams; s++) begin
@@ -328,20 +317,18 @@ module oyx_dma_rd
     end
   end
 
-  assign m_axi_arvalid_o = arvalid_q;
-  assign m_axi_arid_o    = arid_q;
-  assign m_axi_araddr_o  = araddr_q;
-  assign m_axi_arlen_o   = arlen_q;
+  assign axi_req_o.ar_valid = arvalid_q;
+  assign axi_req_o.ar = axi_burst(arid_q, araddr_q, arlen_q);
 
   // Route read data by ID
-  assign r_fire = m_axi_rvalid_i && rready_q;
-  assign r_iq = (m_axi_rid_i == ArIdIq);
+  assign r_fire = axi_rsp_i.r_valid && rready_q;
+  assign r_iq = (axi_rsp_i.r.id == ArIdIq);
   assign r_burst = r_iq ? track[StreamIq] : track[StreamHn];
   assign r_cnt = r_iq ? beat_cnt_q[StreamIq] : beat_cnt_q[StreamHn];
   assign r_burst_end = (r_cnt == r_burst.len);
   assign r_cmd_end = r_burst_end && r_burst.cmd_last;
-  assign r_err = (m_axi_rresp_i == AxiRespSlverr) || (m_axi_rresp_i == AxiRespDecerr);
-  assign r_words = m_axi_rdata_i;
+  assign r_err = (axi_rsp_i.r.resp == AxiRespSlverr) || (axi_rsp_i.r.resp == AxiRespDecerr);
+  assign r_words = axi_rsp_i.r.data;
 
   always_comb begin
     beat_valid_d = '0;
@@ -360,7 +347,7 @@ module oyx_dma_rd
     beat_d.is_noise = r_burst.is_noise;
     beat_d.last     = r_cmd_end;
     beat_d.killed   = r_burst.killed;
-    beat_d.data     = m_axi_rdata_i;
+    beat_d.data     = axi_rsp_i.r.data;
     if (r_burst.is_noise) begin
       beat_d.data = AxiDataW'(r_words[r_burst.word]);
     end
@@ -396,14 +383,14 @@ module oyx_dma_rd
     end
   end
 
-  assign m_axi_rready_o  = rready_q;
-  assign hn_beat_valid_o = beat_valid_q[StreamHn];
-  assign iq_beat_valid_o = beat_valid_q[StreamIq];
-  assign hn_beat_o       = beat_q;
-  assign iq_beat_o       = beat_q;
-  assign rd_err_valid_o  = err_valid_q;
-  assign rd_err_slot_o   = err_slot_q;
-  assign rd_err_addr_o   = err_addr_q;
+  assign axi_req_o.r_ready = rready_q;
+  assign hn_beat_valid_o   = beat_valid_q[StreamHn];
+  assign iq_beat_valid_o   = beat_valid_q[StreamIq];
+  assign hn_beat_o         = beat_q;
+  assign iq_beat_o         = beat_q;
+  assign rd_err_valid_o    = err_valid_q;
+  assign rd_err_slot_o     = err_slot_q;
+  assign rd_err_addr_o     = err_addr_q;
 
   // Count commands per slot from acceptance to their last beat
   always_comb begin
@@ -456,17 +443,16 @@ module oyx_dma_rd
   `OYX_ASSERT_STABLE(IqCommandHeld, iq_cmd_valid_i, iq_cmd_ready_o, iq_cmd_i)
 
   // Read address channel
-  `OYX_ASSERT_STABLE(ArHeld, m_axi_arvalid_o, m_axi_arready_i, {m_axi_arid_o, m_axi_araddr_o,
-                                                                m_axi_arlen_o})
+  `OYX_ASSERT_STABLE(ArHeld, axi_req_o.ar_valid, axi_rsp_i.ar_ready, axi_req_o.ar)
   `OYX_ASSERT(
       ArWithinPage,
-      m_axi_arvalid_o |-> ((32'(m_axi_araddr_o[PageBytesW-1:BeatBytesW]) + 32'(m_axi_arlen_o)) < PageBeats))
+      axi_req_o.ar_valid |-> ((32'(axi_req_o.ar.addr[PageBytesW-1:BeatBytesW]) + 32'(axi_req_o.ar.len)) < PageBeats))
   `OYX_ASSERT_ONEHOT0(OneGrant, grant)
 
   // Read data channel
-  `OYX_ASSERT(RidKnown, r_fire |-> ((m_axi_rid_i == ArIdHn) || (m_axi_rid_i == ArIdIq)))
+  `OYX_ASSERT(RidKnown, r_fire |-> ((axi_rsp_i.r.id == ArIdHn) || (axi_rsp_i.r.id == ArIdIq)))
   `OYX_ASSERT(ReadExpected, r_fire |-> (r_iq ? track_valid[StreamIq] : track_valid[StreamHn]))
-  `OYX_ASSERT(RlastMatchesLength, r_fire |-> (m_axi_rlast_i == r_burst_end))
+  `OYX_ASSERT(RlastMatchesLength, r_fire |-> (axi_rsp_i.r.last == r_burst_end))
   for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
     `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
   end
@@ -503,7 +489,7 @@ module oyx_dma_rd
         queued_q[s]   <= '0;
         tracked_q[s]  <= '0;
       end else begin
-        bus_q[s] <= bus_q[s] + RdOutW'(ar_stream[s] && m_axi_arready_i) - RdOutW'(burst_done[s]);
+        bus_q[s] <= bus_q[s] + RdOutW'(ar_stream[s] && axi_rsp_i.ar_ready) - RdOutW'(burst_done[s]);
         reserved_q[s] <= reserved_q[s] + (grant[s] ? 32'(burst_beats[s]) : 32'd0) -
             32'(r_fire && (r_iq == (s == StreamIq)));
         held_q[s] <= held_q[s] + 32'(beat_valid_q[s]) - 32'(credit_ret[s]);

@@ -23,25 +23,9 @@ module oyx_dma_wr
     output slot_t                wr_err_slot_o,
     output addr_t                wr_err_addr_o,
 
-    // AXI write address
-    output logic  [ AxiIdW-1:0] m_axi_awid_o,
-    output addr_t               m_axi_awaddr_o,
-    output logic  [AxiLenW-1:0] m_axi_awlen_o,
-    output logic                m_axi_awvalid_o,
-    input  logic                m_axi_awready_i,
-
-    // AXI write data
-    output beat_t m_axi_wdata_o,
-    output strb_t m_axi_wstrb_o,
-    output logic  m_axi_wlast_o,
-    output logic  m_axi_wvalid_o,
-    input  logic  m_axi_wready_i,
-
-    // AXI write response
-    input  logic [AxiIdW-1:0] m_axi_bid_i,
-    input  logic [       1:0] m_axi_bresp_i,
-    input  logic              m_axi_bvalid_i,
-    output logic              m_axi_bready_o
+    // AXI write channels
+    output axi_wr_req_t axi_req_o,
+    input  axi_wr_rsp_t axi_rsp_i
 );
 
   localparam int unsigned BufAddrW = $clog2(BufBeats);
@@ -264,15 +248,15 @@ module oyx_dma_wr
   end
 
   // Issue AW for a complete burst while fewer than eight are outstanding
-  assign aw_load = ready_valid && (!awvalid_q || m_axi_awready_i) &&
+  assign aw_load = ready_valid && (!awvalid_q || axi_rsp_i.aw_ready) &&
       (out_q != WrOutW'(MaxWritesOutstanding)) && !clear_i;
-  assign aw_fire = awvalid_q && m_axi_awready_i;
+  assign aw_fire = awvalid_q && axi_rsp_i.aw_ready;
 
   always_comb begin
     awvalid_d = awvalid_q;
     awaddr_d  = awaddr_q;
     awlen_d   = awlen_q;
-    if (m_axi_awready_i) begin
+    if (axi_rsp_i.aw_ready) begin
       awvalid_d = 1'b0;
     end
     if (aw_load) begin
@@ -320,10 +304,8 @@ module oyx_dma_wr
     end
   end
 
-  assign m_axi_awvalid_o = awvalid_q;
-  assign m_axi_awid_o    = AwIdLlr;
-  assign m_axi_awaddr_o  = awaddr_q;
-  assign m_axi_awlen_o   = awlen_q;
+  assign axi_req_o.aw_valid = awvalid_q;
+  assign axi_req_o.aw       = axi_burst(AwIdLlr, awaddr_q, awlen_q);
 
   // Keep each burst for its response
   oyx_fifo #(
@@ -363,7 +345,7 @@ module oyx_dma_wr
 
   // Read ahead while the output and skid registers can take the data, so the
   // skid register is never full when RAM data arrives
-  assign w_pop = wvalid_q && m_axi_wready_i;
+  assign w_pop = wvalid_q && axi_rsp_i.w_ready;
   assign w_occ = 2'(wvalid_q) + 2'(skid_valid_q) + 2'(inflight_q);
   assign w_issue = wq_valid && ((w_occ - 2'(w_pop)) <= 2'd1) && !clear_i;
   assign w_burst_end = (w_cnt_q == wq_head.len);
@@ -459,14 +441,14 @@ module oyx_dma_wr
     end
   end
 
-  assign m_axi_wvalid_o = wvalid_q;
-  assign m_axi_wlast_o = wlast_q;
-  assign m_axi_wdata_o = wdata_q;
-  assign m_axi_wstrb_o = wstrb_q;
+  assign axi_req_o.w_valid = wvalid_q;
+  assign axi_req_o.w.last = wlast_q;
+  assign axi_req_o.w.data = wdata_q;
+  assign axi_req_o.w.strb = wstrb_q;
 
   // Take every response and report errors with the burst address
-  assign b_fire = m_axi_bvalid_i && bready_q;
-  assign b_err = (m_axi_bresp_i == AxiRespSlverr) || (m_axi_bresp_i == AxiRespDecerr);
+  assign b_fire = axi_rsp_i.b_valid && bready_q;
+  assign b_err = (axi_rsp_i.b.resp == AxiRespSlverr) || (axi_rsp_i.b.resp == AxiRespDecerr);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -484,10 +466,10 @@ module oyx_dma_wr
     end
   end
 
-  assign m_axi_bready_o = bready_q;
+  assign axi_req_o.b_ready = bready_q;
   assign wr_err_valid_o = err_valid_q;
-  assign wr_err_slot_o  = err_slot_q;
-  assign wr_err_addr_o  = err_addr_q;
+  assign wr_err_slot_o = err_slot_q;
+  assign wr_err_addr_o = err_addr_q;
 
   // Count bursts per slot from their first beat to their response
   always_comb begin
@@ -538,15 +520,14 @@ module oyx_dma_wr
     `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
   end
 
+
   // Write channels
-  `OYX_ASSERT_STABLE(AwHeld, m_axi_awvalid_o, m_axi_awready_i, {m_axi_awid_o, m_axi_awaddr_o,
-                                                                m_axi_awlen_o})
-  `OYX_ASSERT_STABLE(WHeld, m_axi_wvalid_o, m_axi_wready_i, {m_axi_wdata_o, m_axi_wstrb_o,
-                                                             m_axi_wlast_o})
+  `OYX_ASSERT_STABLE(AwHeld, axi_req_o.aw_valid, axi_rsp_i.aw_ready, axi_req_o.aw)
+  `OYX_ASSERT_STABLE(WHeld, axi_req_o.w_valid, axi_rsp_i.w_ready, axi_req_o.w)
   `OYX_ASSERT(
       AwWithinPage,
-      m_axi_awvalid_o |-> ((32'(m_axi_awaddr_o[PageBytesW-1:BeatBytesW]) + 32'(m_axi_awlen_o)) < PageBeats))
-  `OYX_ASSERT(BidKnown, b_fire |-> (resp_valid && (m_axi_bid_i == AwIdLlr)))
+      axi_req_o.aw_valid |-> ((32'(axi_req_o.aw.addr[PageBytesW-1:BeatBytesW]) + 32'(axi_req_o.aw.len)) < PageBeats))
+  `OYX_ASSERT(BidKnown, b_fire |-> (resp_valid && (axi_rsp_i.b.id == AwIdLlr)))
 
 `ifndef SYNTHESIS
   // Blocks arrive as runs of consecutive beats of one slot
@@ -661,7 +642,7 @@ module oyx_dma_wr
   `OYX_ASSERT(WritesOnBusMax, 32'(bus_q) <= MaxWritesOutstanding)
   `OYX_ASSERT(OutstandingMatchesBus, 32'(out_q) == 32'(bus_q) + 32'(awvalid_q))
   `OYX_ASSERT(BusMatchesData, 32'(bus_q) == 32'(u_wq.level_q) + 32'(lasts_pending) + 32'(sent_q))
-  `OYX_ASSERT(WNeverLeadsAw, m_axi_wvalid_o |-> (bus_q > sent_q))
+  `OYX_ASSERT(WNeverLeadsAw, axi_req_o.w_valid |-> (bus_q > sent_q))
   `OYX_ASSERT(WCountInBurst, wq_valid ? (w_cnt_q <= wq_head.len) : (w_cnt_q == '0))
   `OYX_ASSERT(InflightHasBurst, (inflight_q && !inflight_last_q) |-> wq_valid)
   `OYX_ASSERT(SkidHasBurst,

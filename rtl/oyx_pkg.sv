@@ -54,6 +54,81 @@ package oyx_pkg;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
 
+  // AXI channels of the master port
+  // The data field of a channel is placed last, in the low bits.
+  typedef struct packed {
+    logic [AxiIdW-1:0]  id;
+    addr_t              addr;
+    logic [AxiLenW-1:0] len;
+    logic [2:0]         size;
+    logic [1:0]         burst;
+    logic               lock;
+    logic [3:0]         cache;
+    logic [2:0]         prot;
+    logic [3:0]         qos;
+  } axi_addr_t;
+
+  typedef struct packed {
+    logic  last;
+    strb_t strb;
+    beat_t data;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+    logic              last;
+    beat_t             data;
+  } axi_r_t;
+
+  // Read channels, to the slave and back
+  typedef struct packed {
+    axi_addr_t ar;
+    logic      ar_valid;
+    logic      r_ready;
+  } axi_rd_req_t;
+
+  typedef struct packed {
+    logic   ar_ready;
+    logic   r_valid;
+    axi_r_t r;
+  } axi_rd_rsp_t;
+
+  // Write channels, to the slave and back
+  typedef struct packed {
+    axi_addr_t aw;
+    logic      aw_valid;
+    logic      b_ready;
+    logic      w_valid;
+    axi_w_t    w;
+  } axi_wr_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    logic   b_valid;
+    axi_b_t b;
+  } axi_wr_rsp_t;
+
+  // Build an INCR burst of full beats with the fixed attributes
+  function automatic axi_addr_t axi_burst(logic [AxiIdW-1:0] id, addr_t addr,
+                                          logic [AxiLenW-1:0] len);
+    axi_burst.id    = id;
+    axi_burst.addr  = addr;
+    axi_burst.len   = len;
+    axi_burst.size  = AxiSizeBeat;
+    axi_burst.burst = AxiBurstIncr;
+    axi_burst.lock  = 1'b0;
+    axi_burst.cache = AxiCacheDefault;
+    axi_burst.prot  = '0;
+    axi_burst.qos   = '0;
+  endfunction
+
   // Buffer sizes in beats
   localparam int unsigned HnStageBeats = 36;
   localparam int unsigned IqBufBeats = 128;

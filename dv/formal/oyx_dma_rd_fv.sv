@@ -4,21 +4,16 @@ module oyx_dma_rd_fv
   import oyx_pkg::*;
   import oyx_dma_pkg::*;
 (
-    input logic                     clk_i,
-    input logic                     rst_ni,
-    input logic                     clear_i,
-    input logic                     hn_cmd_valid_i,
-    input rd_cmd_t                  hn_cmd_i,
-    input logic                     iq_cmd_valid_i,
-    input rd_cmd_t                  iq_cmd_i,
-    input logic    [CreditRetW-1:0] hn_credit_i,
-    input logic    [CreditRetW-1:0] iq_credit_i,
-    input logic                     m_axi_arready_i,
-    input logic    [    AxiIdW-1:0] m_axi_rid_i,
-    input beat_t                    m_axi_rdata_i,
-    input logic    [           1:0] m_axi_rresp_i,
-    input logic                     m_axi_rlast_i,
-    input logic                     m_axi_rvalid_i
+    input logic                         clk_i,
+    input logic                         rst_ni,
+    input logic                         clear_i,
+    input logic                         hn_cmd_valid_i,
+    input rd_cmd_t                      hn_cmd_i,
+    input logic                         iq_cmd_valid_i,
+    input rd_cmd_t                      iq_cmd_i,
+    input logic        [CreditRetW-1:0] hn_credit_i,
+    input logic        [CreditRetW-1:0] iq_credit_i,
+    input axi_rd_rsp_t                  axi_rsp_i
 );
 
   // Small destination buffers, so that a short trace fills and empties them
@@ -32,21 +27,17 @@ module oyx_dma_rd_fv
   localparam int unsigned CmdLevelW = $clog2(CmdQueueDepth + 1);
   localparam logic [NumStreams-1:0][CountW-1:0] Cap = {CountW'(IqCredits), CountW'(HnCredits)};
 
-  logic                    hn_cmd_ready;
-  logic                    iq_cmd_ready;
-  logic                    hn_beat_valid;
-  rd_beat_t                hn_beat;
-  logic                    iq_beat_valid;
-  rd_beat_t                iq_beat;
-  logic     [NumSlots-1:0] slot_busy;
-  logic                    rd_err_valid;
-  slot_t                   rd_err_slot;
-  addr_t                   rd_err_addr;
-  logic     [  AxiIdW-1:0] m_axi_arid;
-  addr_t                   m_axi_araddr;
-  logic     [ AxiLenW-1:0] m_axi_arlen;
-  logic                    m_axi_arvalid;
-  logic                    m_axi_rready;
+  logic                       hn_cmd_ready;
+  logic                       iq_cmd_ready;
+  logic                       hn_beat_valid;
+  rd_beat_t                   hn_beat;
+  logic                       iq_beat_valid;
+  rd_beat_t                   iq_beat;
+  logic        [NumSlots-1:0] slot_busy;
+  logic                       rd_err_valid;
+  slot_t                      rd_err_slot;
+  addr_t                      rd_err_addr;
+  axi_rd_req_t                axi_req;
 
   oyx_dma_rd #(
       .HnCredits(HnCredits),
@@ -71,17 +62,8 @@ module oyx_dma_rd_fv
       .rd_err_valid_o (rd_err_valid),
       .rd_err_slot_o  (rd_err_slot),
       .rd_err_addr_o  (rd_err_addr),
-      .m_axi_arid_o   (m_axi_arid),
-      .m_axi_araddr_o (m_axi_araddr),
-      .m_axi_arlen_o  (m_axi_arlen),
-      .m_axi_arvalid_o(m_axi_arvalid),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_rid_i    (m_axi_rid_i),
-      .m_axi_rdata_i  (m_axi_rdata_i),
-      .m_axi_rresp_i  (m_axi_rresp_i),
-      .m_axi_rlast_i  (m_axi_rlast_i),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready)
+      .axi_req_o      (axi_req),
+      .axi_rsp_i      (axi_rsp_i)
   );
 
   // Start in reset
@@ -99,9 +81,9 @@ module oyx_dma_rd_fv
   logic [NumStreams-1:0][CreditRetW-1:0] credit_ret;
   logic [NumStreams-1:0][    AxiIdW-1:0] stream_id;
 
-  assign ar_fire = m_axi_arvalid && m_axi_arready_i;
-  assign r_fire = m_axi_rvalid_i && m_axi_rready;
-  assign r_iq = (m_axi_rid_i == ArIdIq);
+  assign ar_fire = axi_req.ar_valid && axi_rsp_i.ar_ready;
+  assign r_fire = axi_rsp_i.r_valid && axi_req.r_ready;
+  assign r_iq = (axi_rsp_i.r.id == ArIdIq);
   assign r_end = dut.r_burst_end;
   assign idle = (slot_busy == '0);
   assign out_count = dut.out_q;
@@ -119,7 +101,7 @@ module oyx_dma_rd_fv
         bus_q[s]  <= '0;
         held_q[s] <= '0;
       end else begin
-        bus_q[s] <= bus_q[s] + CountW'(ar_fire && (m_axi_arid == stream_id[s])) -
+        bus_q[s] <= bus_q[s] + CountW'(ar_fire && (axi_req.ar.id == stream_id[s])) -
             CountW'(r_fire && r_end && (r_iq == (s == StreamIq)));
         held_q[s] <= held_q[s] + CountW'(beat_valid[s]) - CountW'(credit_ret[s]);
       end
@@ -137,8 +119,8 @@ module oyx_dma_rd_fv
     if (iq_cmd_valid_i && !iq_cmd_i.is_noise) begin
       assume ((iq_cmd_i.beats != '0) && (32'(iq_cmd_i.beats) <= IqCredits));
     end
-    if (m_axi_rvalid_i) begin
-      assume ((m_axi_rid_i == ArIdHn) || (m_axi_rid_i == ArIdIq));
+    if (axi_rsp_i.r_valid) begin
+      assume ((axi_rsp_i.r.id == ArIdHn) || (axi_rsp_i.r.id == ArIdIq));
       assume (bus_q[r_iq] != '0);
     end
     assume (CountW'(hn_credit_i) <= held_q[StreamHn]);
@@ -207,9 +189,9 @@ module oyx_dma_rd_fv
     if (rst_ni && !first_q) begin
       for (int s = 0; s < NumStreams; s++) begin
         assert (32'(track_level[s]) == 32'(bus_q[s]) +
-                32'(m_axi_arvalid && (m_axi_arid == stream_id[s])));
+                32'(axi_req.ar_valid && (axi_req.ar.id == stream_id[s])));
       end
-      if (m_axi_arvalid) assert ((m_axi_arid == ArIdHn) || (m_axi_arid == ArIdIq));
+      if (axi_req.ar_valid) assert ((axi_req.ar.id == ArIdHn) || (axi_req.ar.id == ArIdIq));
       assert (32'(out_count) == 32'(track_level[StreamHn]) + 32'(track_level[StreamIq]));
       assert (32'(out_count) <= MaxReadsOutstanding);
       assert (32'(bus_q[StreamHn]) + 32'(bus_q[StreamIq]) <= MaxReadsOutstanding);
@@ -292,7 +274,7 @@ module oyx_dma_rd_fv
         assert (32'(dut.pend_q[t]) == 32'(queued_q[StreamHn][t]) + 32'(queued_q[StreamIq][t]) +
                 32'(tracked_q[StreamHn][t]) + 32'(tracked_q[StreamIq][t]));
       end
-      if (idle) assert ((out_count == '0) && !m_axi_arvalid);
+      if (idle) assert ((out_count == '0) && !axi_req.ar_valid);
     end
   end
 `endif
@@ -311,7 +293,8 @@ module oyx_dma_rd_fv
       cmd_ok[s] = 1'b1;
       for (int i = 0; i < CmdQueueDepth; i++) begin
         if (cmd_live[s][i] && !cmd_mem[s][i].is_noise) begin
-          if ((cmd_mem[s][i].beats == '0) || (CountW'(cmd_mem[s][i].beats) > Cap[s])) cmd_ok[s] = 1'b0;
+          if ((cmd_mem[s][i].beats == '0) || (CountW'(cmd_mem[s][i].beats) > Cap[s]))
+            cmd_ok[s] = 1'b0;
         end
       end
     end

@@ -4,16 +4,12 @@ module oyx_dma_wr_fv
   import oyx_pkg::*;
   import oyx_dma_pkg::*;
 (
-    input logic                  clk_i,
-    input logic                  rst_ni,
-    input logic                  clear_i,
-    input logic                  wr_valid_i,
-    input wr_beat_t              wr_i,
-    input logic                  m_axi_awready_i,
-    input logic                  m_axi_wready_i,
-    input logic     [AxiIdW-1:0] m_axi_bid_i,
-    input logic     [       1:0] m_axi_bresp_i,
-    input logic                  m_axi_bvalid_i
+    input logic        clk_i,
+    input logic        rst_ni,
+    input logic        clear_i,
+    input logic        wr_valid_i,
+    input wr_beat_t    wr_i,
+    input axi_wr_rsp_t axi_rsp_i
 );
 
   // A small buffer, so that a short trace fills and empties it
@@ -29,48 +25,28 @@ module oyx_dma_wr_fv
   localparam int unsigned QueueResp = 1;
   localparam int unsigned QueueData = 2;
 
-  logic                 wr_ready;
-  logic  [NumSlots-1:0] slot_busy;
-  logic                 wr_err_valid;
-  slot_t                wr_err_slot;
-  addr_t                wr_err_addr;
-  logic  [  AxiIdW-1:0] m_axi_awid;
-  addr_t                m_axi_awaddr;
-  logic  [ AxiLenW-1:0] m_axi_awlen;
-  logic                 m_axi_awvalid;
-  beat_t                m_axi_wdata;
-  strb_t                m_axi_wstrb;
-  logic                 m_axi_wlast;
-  logic                 m_axi_wvalid;
-  logic                 m_axi_bready;
+  logic                       wr_ready;
+  logic        [NumSlots-1:0] slot_busy;
+  logic                       wr_err_valid;
+  slot_t                      wr_err_slot;
+  addr_t                      wr_err_addr;
+  axi_wr_req_t                axi_req;
 
   oyx_dma_wr #(
       .BufBeats(BufBeats)
   ) dut (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .wr_valid_i     (wr_valid_i),
-      .wr_i           (wr_i),
-      .wr_ready_o     (wr_ready),
-      .slot_busy_o    (slot_busy),
-      .wr_err_valid_o (wr_err_valid),
-      .wr_err_slot_o  (wr_err_slot),
-      .wr_err_addr_o  (wr_err_addr),
-      .m_axi_awid_o   (m_axi_awid),
-      .m_axi_awaddr_o (m_axi_awaddr),
-      .m_axi_awlen_o  (m_axi_awlen),
-      .m_axi_awvalid_o(m_axi_awvalid),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_wdata_o  (m_axi_wdata),
-      .m_axi_wstrb_o  (m_axi_wstrb),
-      .m_axi_wlast_o  (m_axi_wlast),
-      .m_axi_wvalid_o (m_axi_wvalid),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .wr_valid_i    (wr_valid_i),
+      .wr_i          (wr_i),
+      .wr_ready_o    (wr_ready),
+      .slot_busy_o   (slot_busy),
+      .wr_err_valid_o(wr_err_valid),
+      .wr_err_slot_o (wr_err_slot),
+      .wr_err_addr_o (wr_err_addr),
+      .axi_req_o     (axi_req),
+      .axi_rsp_i     (axi_rsp_i)
   );
 
   // Start in reset
@@ -88,9 +64,9 @@ module oyx_dma_wr_fv
 
   assign in_fire = wr_valid_i && wr_ready;
   assign in_addr = wr_i.addr[AxiAddrW-1:BeatBytesW];
-  assign aw_fire = m_axi_awvalid && m_axi_awready_i;
-  assign w_fire = m_axi_wvalid && m_axi_wready_i;
-  assign b_fire = m_axi_bvalid_i && m_axi_bready;
+  assign aw_fire = axi_req.aw_valid && axi_rsp_i.aw_ready;
+  assign w_fire = axi_req.w_valid && axi_rsp_i.w_ready;
+  assign b_fire = axi_rsp_i.b_valid && axi_req.b_ready;
   assign idle = (slot_busy == '0);
   assign out_count = dut.out_q;
 
@@ -116,7 +92,7 @@ module oyx_dma_wr_fv
         block_beats_q <= wr_i.last ? '0 : block_beats_q + 1'b1;
       end
       bus_q  <= bus_q + CountW'(aw_fire) - CountW'(b_fire);
-      sent_q <= sent_q + CountW'(w_fire && m_axi_wlast) - CountW'(b_fire);
+      sent_q <= sent_q + CountW'(w_fire && axi_req.w.last) - CountW'(b_fire);
     end
   end
 
@@ -134,7 +110,7 @@ module oyx_dma_wr_fv
       end
       if (32'(block_beats_q) == BufBeats - 1) assume (wr_i.last);
     end
-    if (m_axi_bvalid_i) assume ((sent_q != '0) && (m_axi_bid_i == AwIdLlr));
+    if (axi_rsp_i.b_valid) assume ((sent_q != '0) && (axi_rsp_i.b.id == AwIdLlr));
     if (clear_i) assume (idle);
   end
 
@@ -196,7 +172,7 @@ module oyx_dma_wr_fv
       assert (32'(out_count) <= MaxWritesOutstanding);
       assert (32'(bus_q) <= MaxWritesOutstanding);
       assert (32'(out_count) == 32'(level[QueueResp]));
-      assert (32'(out_count) == 32'(bus_q) + 32'(m_axi_awvalid));
+      assert (32'(out_count) == 32'(bus_q) + 32'(axi_req.aw_valid));
       assert (32'(bus_q) == 32'(level[QueueData]) + 32'(lasts_pending) + 32'(sent_q));
       assert (!(b_fire && (out_count == '0)));
     end
@@ -246,7 +222,7 @@ module oyx_dma_wr_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       assert (32'(out_count) == 32'(level[QueueResp]));
-      assert (32'(out_count) == 32'(bus_q) + 32'(m_axi_awvalid));
+      assert (32'(out_count) == 32'(bus_q) + 32'(axi_req.aw_valid));
       assert (32'(bus_q) == 32'(level[QueueData]) + 32'(lasts_pending) + 32'(sent_q));
       for (int t = 0; t < NumSlots; t++) begin
         assert (ready_q[t] == ready_count[t]);
@@ -262,8 +238,8 @@ module oyx_dma_wr_fv
         assert ((level[QueueData] != '0) || (dut.inflight_q && dut.inflight_last_q) ||
                 (dut.skid_valid_q && dut.skid_last_q));
       end
-      if (m_axi_wvalid) assert (bus_q > sent_q);
-      if (idle) assert ((out_count == '0) && !m_axi_awvalid && !m_axi_wvalid);
+      if (axi_req.w_valid) assert (bus_q > sent_q);
+      if (idle) assert ((out_count == '0) && !axi_req.aw_valid && !axi_req.w_valid);
     end
   end
 `endif
@@ -289,7 +265,7 @@ module oyx_dma_wr_fv
       ready_beats_q <= ready_beats_q +
           ((in_fire && dut.in_ends) ? SumW'(dut.closed.len) + 1'b1 : '0) -
           (dut.aw_load ? SumW'(dut.ready_burst.len) + 1'b1 : '0);
-      data_beats_q <= data_beats_q + (aw_fire ? SumW'(m_axi_awlen) + 1'b1 : '0) -
+      data_beats_q <= data_beats_q + (aw_fire ? SumW'(axi_req.aw.len) + 1'b1 : '0) -
           ((dut.w_issue && dut.w_burst_end) ? SumW'(dut.wq_head.len) + 1'b1 : '0);
     end
   end
@@ -297,8 +273,8 @@ module oyx_dma_wr_fv
   always_comb begin
     ready_beats = '0;
     data_beats = '0;
-    aw_beats = m_axi_awvalid ? SumW'(m_axi_awlen) + 1'b1 : '0;
-    lengths_ok = !m_axi_awvalid || (32'(m_axi_awlen) < BufBeats);
+    aw_beats = axi_req.aw_valid ? SumW'(axi_req.aw.len) + 1'b1 : '0;
+    lengths_ok = !axi_req.aw_valid || (32'(axi_req.aw.len) < BufBeats);
     for (int i = 0; i < QueueDepth; i++) begin
       if (live[QueueReady][i]) begin
         ready_beats += SumW'(ready_mem[i].len) + 1'b1;

@@ -68,6 +68,37 @@ constexpr int kWrFirst = 289;
 constexpr int kWrAddr = 290;
 constexpr int kWrSlot = 322;
 
+// AXI channel structs of oyx_pkg, least significant bit first
+constexpr int kAddrQos = 0;
+constexpr int kAddrProt = 4;
+constexpr int kAddrCache = 7;
+constexpr int kAddrLock = 11;
+constexpr int kAddrBurst = 12;
+constexpr int kAddrSize = 14;
+constexpr int kAddrLen = 17;
+constexpr int kAddrAddr = 25;
+constexpr int kAddrId = 57;
+constexpr int kAddrBits = 61;
+constexpr int kRdReqRready = 0;
+constexpr int kRdReqArValid = 1;
+constexpr int kRdReqAr = 2;
+constexpr int kRdRspRLast = 256;
+constexpr int kRdRspRResp = 257;
+constexpr int kRdRspRId = 259;
+constexpr int kRdRspRValid = 263;
+constexpr int kRdRspArReady = 264;
+constexpr int kWrReqWStrb = 256;
+constexpr int kWrReqWLast = 288;
+constexpr int kWrReqWValid = 289;
+constexpr int kWrReqBReady = 290;
+constexpr int kWrReqAwValid = 291;
+constexpr int kWrReqAw = 292;
+constexpr int kWrRspBResp = 0;
+constexpr int kWrRspBId = 2;
+constexpr int kWrRspBValid = 6;
+constexpr int kWrRspWReady = 7;
+constexpr int kWrRspAwReady = 8;
+
 using Beat = std::array<uint8_t, kBeatBytes>;
 
 class Rng {
@@ -127,6 +158,46 @@ uint64_t get_bits(const VlWide<N>& wide, int lsb, int width) {
     value |= static_cast<uint64_t>((wide[bit / 32] >> (bit % 32)) & 1) << i;
   }
   return value;
+}
+
+uint64_t word_bits(uint64_t word, int lsb, int width) { return (word >> lsb) & ((1ull << width) - 1); }
+
+template <typename T>
+void put_word_bits(T& word, int lsb, int width, uint64_t value) {
+  const uint64_t mask = ((1ull << width) - 1) << lsb;
+  word = static_cast<T>((static_cast<uint64_t>(word) & ~mask) | ((value << lsb) & mask));
+}
+
+// Address channel, AW or AR
+struct AxiAddr {
+  uint32_t id;
+  uint32_t addr;
+  uint32_t len;
+  uint32_t size;
+  uint32_t burst;
+  uint32_t lock;
+  uint32_t cache;
+  uint32_t prot;
+  uint32_t qos;
+};
+
+AxiAddr unpack_addr(uint64_t bits) {
+  AxiAddr a{};
+  a.id = static_cast<uint32_t>(word_bits(bits, kAddrId, 4));
+  a.addr = static_cast<uint32_t>(word_bits(bits, kAddrAddr, 32));
+  a.len = static_cast<uint32_t>(word_bits(bits, kAddrLen, 8));
+  a.size = static_cast<uint32_t>(word_bits(bits, kAddrSize, 3));
+  a.burst = static_cast<uint32_t>(word_bits(bits, kAddrBurst, 2));
+  a.lock = static_cast<uint32_t>(word_bits(bits, kAddrLock, 1));
+  a.cache = static_cast<uint32_t>(word_bits(bits, kAddrCache, 4));
+  a.prot = static_cast<uint32_t>(word_bits(bits, kAddrProt, 3));
+  a.qos = static_cast<uint32_t>(word_bits(bits, kAddrQos, 4));
+  return a;
+}
+
+bool fixed_attributes(const AxiAddr& a) {
+  return a.size == kSizeBeat && a.burst == kBurstIncr && a.cache == kCacheDefault && a.lock == 0 && a.prot == 0 &&
+         a.qos == 0;
 }
 
 template <std::size_t N>
@@ -246,6 +317,23 @@ class Bench {
 
   int failures() const { return failures_; }
   uint64_t cycle() const { return cycle_; }
+
+  // AXI channel fields of the DMA ports
+  AxiAddr ar() const { return unpack_addr(dut_->axi_rd_req_o >> kRdReqAr); }
+  bool ar_valid() const { return word_bits(dut_->axi_rd_req_o, kRdReqArValid, 1); }
+  bool ar_ready() const { return get_bits(dut_->axi_rd_rsp_i, kRdRspArReady, 1); }
+  bool r_valid() const { return get_bits(dut_->axi_rd_rsp_i, kRdRspRValid, 1); }
+  bool r_ready() const { return word_bits(dut_->axi_rd_req_o, kRdReqRready, 1); }
+  AxiAddr aw() const { return unpack_addr(get_bits(dut_->axi_wr_req_o, kWrReqAw, kAddrBits)); }
+  bool aw_valid() const { return get_bits(dut_->axi_wr_req_o, kWrReqAwValid, 1); }
+  bool aw_ready() const { return word_bits(dut_->axi_wr_rsp_i, kWrRspAwReady, 1); }
+  Beat w_data() const { return get_beat(dut_->axi_wr_req_o); }
+  uint32_t w_strb() const { return static_cast<uint32_t>(get_bits(dut_->axi_wr_req_o, kWrReqWStrb, 32)); }
+  bool w_last() const { return get_bits(dut_->axi_wr_req_o, kWrReqWLast, 1); }
+  bool w_valid() const { return get_bits(dut_->axi_wr_req_o, kWrReqWValid, 1); }
+  bool w_ready() const { return word_bits(dut_->axi_wr_rsp_i, kWrRspWReady, 1); }
+  bool b_valid() const { return word_bits(dut_->axi_wr_rsp_i, kWrRspBValid, 1); }
+  bool b_ready() const { return get_bits(dut_->axi_wr_req_o, kWrReqBReady, 1); }
 
   // Checks
   void fail(const char* format, ...) {
@@ -442,11 +530,9 @@ class Bench {
     dut_->hn_credit_i = 0;
     dut_->iq_credit_i = 0;
     dut_->wr_valid_i = 0;
-    dut_->m_axi_awready_i = 0;
-    dut_->m_axi_wready_i = 0;
-    dut_->m_axi_bvalid_i = 0;
-    dut_->m_axi_arready_i = 0;
-    dut_->m_axi_rvalid_i = 0;
+    dut_->axi_wr_rsp_i = 0;
+    put_bits(dut_->axi_rd_rsp_i, kRdRspArReady, 1, 0);
+    put_bits(dut_->axi_rd_rsp_i, kRdRspRValid, 1, 0);
   }
 
   // Drop everything in flight, as a reset of the block and its interconnect does
@@ -542,9 +628,9 @@ class Bench {
     }
 
     // Address and data ready
-    dut_->m_axi_arready_i = rng_.chance(profile.ar_ready);
-    dut_->m_axi_awready_i = rng_.chance(profile.aw_ready);
-    dut_->m_axi_wready_i = rng_.chance(profile.w_ready);
+    put_bits(dut_->axi_rd_rsp_i, kRdRspArReady, 1, rng_.chance(profile.ar_ready));
+    put_word_bits(dut_->axi_wr_rsp_i, kWrRspAwReady, 1, rng_.chance(profile.aw_ready));
+    put_word_bits(dut_->axi_wr_rsp_i, kWrRspWReady, 1, rng_.chance(profile.w_ready));
 
     // Read data, interleaving the IDs beat by beat
     if (!r_presenting_ && !rng_.chance(profile.r_gap)) {
@@ -558,31 +644,29 @@ class Bench {
         r_presenting_ = true;
       }
     }
-    dut_->m_axi_rvalid_i = r_presenting_;
+    put_bits(dut_->axi_rd_rsp_i, kRdRspRValid, 1, r_presenting_);
     if (r_presenting_) {
       const RdBurst& burst = rd_q_[r_stream_].front();
       const uint32_t beat = burst.beat + static_cast<uint32_t>(burst.sent);
-      dut_->m_axi_rid_i = r_stream_ == kStreamHn ? kArIdHn : kArIdIq;
-      put_beat(dut_->m_axi_rdata_i, pattern_beat(beat));
-      dut_->m_axi_rresp_i = static_cast<uint8_t>(read_resp(beat));
-      dut_->m_axi_rlast_i = burst.sent == burst.len;
+      put_bits(dut_->axi_rd_rsp_i, kRdRspRId, 4, r_stream_ == kStreamHn ? kArIdHn : kArIdIq);
+      put_beat(dut_->axi_rd_rsp_i, pattern_beat(beat));
+      put_bits(dut_->axi_rd_rsp_i, kRdRspRResp, 2, static_cast<uint64_t>(read_resp(beat)));
+      put_bits(dut_->axi_rd_rsp_i, kRdRspRLast, 1, burst.sent == burst.len);
     }
 
     // Write responses in order
     if (!b_presenting_ && !b_q_.empty() && b_q_.front().ready <= cycle_ && !rng_.chance(profile.b_gap)) {
       b_presenting_ = true;
     }
-    dut_->m_axi_bvalid_i = b_presenting_;
+    put_word_bits(dut_->axi_wr_rsp_i, kWrRspBValid, 1, b_presenting_);
     if (b_presenting_) {
-      dut_->m_axi_bid_i = kAwIdLlr;
-      dut_->m_axi_bresp_i = static_cast<uint8_t>(b_q_.front().resp);
+      put_word_bits(dut_->axi_wr_rsp_i, kWrRspBId, 4, kAwIdLlr);
+      put_word_bits(dut_->axi_wr_rsp_i, kWrRspBResp, 2, static_cast<uint64_t>(b_q_.front().resp));
     }
   }
 
   void check_ar(uint32_t addr, int len, int id) {
-    if (dut_->m_axi_arsize_o != kSizeBeat || dut_->m_axi_arburst_o != kBurstIncr ||
-        dut_->m_axi_arcache_o != kCacheDefault || dut_->m_axi_arlock_o != 0 || dut_->m_axi_arprot_o != 0 ||
-        dut_->m_axi_arqos_o != 0) {
+    if (!fixed_attributes(ar())) {
       fail("AR attributes wrong");
     }
     if (addr % kBeatBytes != 0 || addr % kPageBytes + static_cast<uint32_t>(len + 1) * kBeatBytes > kPageBytes) {
@@ -608,9 +692,7 @@ class Bench {
   }
 
   void check_aw(uint32_t addr, int len) {
-    if (dut_->m_axi_awsize_o != kSizeBeat || dut_->m_axi_awburst_o != kBurstIncr ||
-        dut_->m_axi_awcache_o != kCacheDefault || dut_->m_axi_awlock_o != 0 || dut_->m_axi_awprot_o != 0 ||
-        dut_->m_axi_awqos_o != 0 || dut_->m_axi_awid_o != kAwIdLlr) {
+    if (!fixed_attributes(aw()) || aw().id != kAwIdLlr) {
       fail("AW attributes wrong");
     }
     if (addr % kBeatBytes != 0 || addr % kPageBytes + static_cast<uint32_t>(len + 1) * kBeatBytes > kPageBytes) {
@@ -631,8 +713,8 @@ class Bench {
   }
 
   void take_w() {
-    const Beat data = get_beat(dut_->m_axi_wdata_o);
-    const uint32_t strb = dut_->m_axi_wstrb_o;
+    const Beat data = w_data();
+    const uint32_t strb = w_strb();
     if (aw_q_.empty()) {
       fail("W beat before its AW");
       return;
@@ -657,7 +739,7 @@ class Bench {
       }
     }
     const bool last = burst.received == burst.len;
-    if (dut_->m_axi_wlast_o != last) fail("WLAST %d on beat %d of %d", dut_->m_axi_wlast_o, burst.received, burst.len + 1);
+    if (w_last() != last) fail("WLAST %d on beat %d of %d", w_last(), burst.received, burst.len + 1);
     burst.received++;
     w_midburst_ = !last;
     wr_beats++;
@@ -737,32 +819,31 @@ class Bench {
     check_pulse("write", exp_wr_err_, dut_->wr_err_valid_o, dut_->wr_err_slot_o, dut_->wr_err_addr_o, wr_errors);
 
     // Always-ready responses
-    if (!dut_->m_axi_rready_o || !dut_->m_axi_bready_o) {
+    if (!r_ready() || !b_ready()) {
       if (cycle_ > ready_grace_) fail("RREADY or BREADY low out of reset");
     }
 
     // Valid held until ready
-    const std::array<uint32_t, 3> ar_now{dut_->m_axi_araddr_o, dut_->m_axi_arlen_o, dut_->m_axi_arid_o};
-    const std::array<uint32_t, 3> aw_now{dut_->m_axi_awaddr_o, dut_->m_axi_awlen_o, dut_->m_axi_awid_o};
-    const std::tuple<Beat, uint32_t, bool> w_now{get_beat(dut_->m_axi_wdata_o), dut_->m_axi_wstrb_o,
-                                                 dut_->m_axi_wlast_o != 0};
-    check_held("AR", ar_held_, ar_payload_, dut_->m_axi_arvalid_o, dut_->m_axi_arready_i, ar_now);
-    check_held("AW", aw_held_, aw_payload_, dut_->m_axi_awvalid_o, dut_->m_axi_awready_i, aw_now);
-    check_held("W", w_held_, w_payload_, dut_->m_axi_wvalid_o, dut_->m_axi_wready_i, w_now);
-    if (w_midburst_ && !dut_->m_axi_wvalid_o) fail("W stalls in the middle of a burst");
+    const std::array<uint32_t, 3> ar_now{ar().addr, ar().len, ar().id};
+    const std::array<uint32_t, 3> aw_now{aw().addr, aw().len, aw().id};
+    const std::tuple<Beat, uint32_t, bool> w_now{w_data(), w_strb(), w_last()};
+    check_held("AR", ar_held_, ar_payload_, ar_valid(), ar_ready(), ar_now);
+    check_held("AW", aw_held_, aw_payload_, aw_valid(), aw_ready(), aw_now);
+    check_held("W", w_held_, w_payload_, w_valid(), w_ready(), w_now);
+    if (w_midburst_ && !w_valid()) fail("W stalls in the middle of a burst");
 
     // Handshakes at this edge
     const bool hn_take = dut_->hn_cmd_valid_i && dut_->hn_cmd_ready_o;
     const bool iq_take = dut_->iq_cmd_valid_i && dut_->iq_cmd_ready_o;
     const bool wr_take = dut_->wr_valid_i && dut_->wr_ready_o;
-    const bool ar_take = dut_->m_axi_arvalid_o && dut_->m_axi_arready_i;
-    const bool aw_take = dut_->m_axi_awvalid_o && dut_->m_axi_awready_i;
-    const bool w_take = dut_->m_axi_wvalid_o && dut_->m_axi_wready_i;
-    const bool r_take = dut_->m_axi_rvalid_i && dut_->m_axi_rready_o;
-    const bool b_take = dut_->m_axi_bvalid_i && dut_->m_axi_bready_o;
+    const bool ar_take = ar_valid() && ar_ready();
+    const bool aw_take = aw_valid() && aw_ready();
+    const bool w_take = w_valid() && w_ready();
+    const bool r_take = r_valid() && r_ready();
+    const bool b_take = b_valid() && b_ready();
 
-    if (ar_take) check_ar(dut_->m_axi_araddr_o, dut_->m_axi_arlen_o, dut_->m_axi_arid_o);
-    if (aw_take) check_aw(dut_->m_axi_awaddr_o, dut_->m_axi_awlen_o);
+    if (ar_take) check_ar(ar().addr, static_cast<int>(ar().len), static_cast<int>(ar().id));
+    if (aw_take) check_aw(aw().addr, static_cast<int>(aw().len));
     if (w_take) take_w();
 
     context_->timeInc(1);
