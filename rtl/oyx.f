@@ -23,6 +23,7 @@ rtl/oyx_job_banks.sv
 rtl/oyx_job.sv
 
 // DMA
+rtl/oyx_dma_pending.sv
 rtl/oyx_dma_rd.sv
 rtl/oyx_dma_wr.sv
 rtl/oyx_dma.sv

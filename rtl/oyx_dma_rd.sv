@@ -120,8 +120,9 @@ module oyx_dma_rd
   slot_t                                       err_slot_q;
   addr_t                                       err_addr_d;
   addr_t                                       err_addr_q;
-  logic       [  NumSlots-1:0][     PendW-1:0] pend_d;
-  logic       [  NumSlots-1:0][     PendW-1:0] pend_q;
+  logic       [NumStreams-1:0]                 cmd_taken;
+  slot_t      [NumStreams-1:0]                 cmd_slot;
+  logic                                        cmd_done;
 
   assign cmd_valid = {iq_cmd_valid_i, hn_cmd_valid_i};
   assign cmd = {iq_cmd_i, hn_cmd_i};
@@ -393,34 +394,27 @@ module oyx_dma_rd
   assign rd_err_addr_o     = err_addr_q;
 
   // Count commands per slot from acceptance to their last beat
+  assign cmd_taken         = cmd_valid & cmd_ready;
+  assign cmd_done          = r_fire && r_cmd_end;
+
   always_comb begin
-    for (int t = 0; t < NumSlots; t++) begin
-      pend_d[t] = pend_q[t];
-      for (int s = 0; s < NumStreams; s++) begin
-        if (cmd_valid[s] && cmd_ready[s] && (cmd[s].slot == slot_t'(t))) begin
-          pend_d[t] = pend_d[t] + 1'b1;
-        end
-      end
-      if (r_fire && r_cmd_end && (r_burst.slot == slot_t'(t))) begin
-        pend_d[t] = pend_d[t] - 1'b1;
-      end
-      if (clear_i) begin
-        pend_d[t] = '0;
-      end
+    for (int s = 0; s < NumStreams; s++) begin
+      cmd_slot[s] = cmd[s].slot;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q <= '0;
-    end else begin
-      pend_q <= pend_d;
-    end
-  end
-
-  for (genvar t = 0; t < NumSlots; t++) begin : gen_slot_busy
-    assign slot_busy_o[t] = (pend_q[t] != '0);
-  end
+  oyx_dma_pending #(
+      .Adds(NumStreams)
+  ) u_pending (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .add_i      (cmd_taken),
+      .add_slot_i (cmd_slot),
+      .done_i     (cmd_done),
+      .done_slot_i(r_burst.slot),
+      .busy_o     (slot_busy_o)
+  );
 
   // Outstanding count and credits
   `OYX_ASSERT(ReadsOutstandingMax, 32'(out_q) <= MaxReadsOutstanding)
@@ -453,9 +447,6 @@ module oyx_dma_rd
   `OYX_ASSERT(RidKnown, r_fire |-> ((axi_rsp_i.r.id == ArIdHn) || (axi_rsp_i.r.id == ArIdIq)))
   `OYX_ASSERT(ReadExpected, r_fire |-> (r_iq ? track_valid[StreamIq] : track_valid[StreamHn]))
   `OYX_ASSERT(RlastMatchesLength, r_fire |-> (axi_rsp_i.r.last == r_burst_end))
-  for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
-    `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
-  end
 
 `ifndef SYNTHESIS
   // Count bursts on the bus, beats reserved and not delivered, beats held by the consumer, and
@@ -558,7 +549,7 @@ module oyx_dma_rd
   `OYX_ASSERT(ArIdKnown, arvalid_q |-> ((arid_q == ArIdHn) || (arid_q == ArIdIq)))
   `OYX_ASSERT(ReadsOnBusMax, 32'(bus_q[StreamHn]) + 32'(bus_q[StreamIq]) <= MaxReadsOutstanding)
   for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_sum_checks
-    `OYX_ASSERT(PendingMatchesQueues, 32'(pend_q[t]) == pend_sum[t])
+    `OYX_ASSERT(PendingMatchesQueues, 32'(u_pending.pend_q[t]) == pend_sum[t])
   end
 `endif
 

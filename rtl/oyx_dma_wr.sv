@@ -39,85 +39,84 @@ module oyx_dma_wr
   end
 
   // Beat intake
-  logic                                  in_fire;
-  logic                                  in_starts;
-  logic                                  in_ends;
-  beat_addr_t                            in_addr;
-  logic       [  AxiLenW-1:0]            open_cnt_d;
-  logic       [  AxiLenW-1:0]            open_cnt_q;
-  beat_addr_t                            open_addr_d;
-  beat_addr_t                            open_addr_q;
-  byte_sel_t                             in_first_byte;
-  byte_sel_t                             in_last_byte;
-  byte_sel_t                             open_first_d;
-  byte_sel_t                             open_first_q;
-  wr_burst_t                             closed;
-  logic                                  closed_ready;
+  logic                       in_fire;
+  logic                       in_starts;
+  logic                       in_ends;
+  beat_addr_t                 in_addr;
+  logic       [  AxiLenW-1:0] open_cnt_d;
+  logic       [  AxiLenW-1:0] open_cnt_q;
+  beat_addr_t                 open_addr_d;
+  beat_addr_t                 open_addr_q;
+  byte_sel_t                  in_first_byte;
+  byte_sel_t                  in_last_byte;
+  byte_sel_t                  open_first_d;
+  byte_sel_t                  open_first_q;
+  wr_burst_t                  closed;
+  logic                       closed_ready;
 
   // Write buffer
-  logic       [ BufAddrW-1:0]            wptr_q;
-  logic       [ BufAddrW-1:0]            rptr_q;
-  logic       [BufLevelW-1:0]            level_d;
-  logic       [BufLevelW-1:0]            level_q;
-  beat_t                                 ram_data;
+  logic       [ BufAddrW-1:0] wptr_q;
+  logic       [ BufAddrW-1:0] rptr_q;
+  logic       [BufLevelW-1:0] level_d;
+  logic       [BufLevelW-1:0] level_q;
+  beat_t                      ram_data;
 
   // Address channel
-  logic                                  ready_valid;
-  wr_burst_t                             ready_burst;
-  logic                                  aw_load;
-  logic                                  aw_fire;
-  logic                                  awvalid_d;
-  logic                                  awvalid_q;
-  addr_t                                 awaddr_d;
-  addr_t                                 awaddr_q;
-  logic       [  AxiLenW-1:0]            awlen_d;
-  logic       [  AxiLenW-1:0]            awlen_q;
-  byte_sel_t                             aw_first_byte_q;
-  byte_sel_t                             aw_last_byte_q;
-  logic       [   WrOutW-1:0]            out_d;
-  logic       [   WrOutW-1:0]            out_q;
-  logic                                  resp_ready;
-  logic                                  resp_valid;
-  wr_resp_t                              resp_head;
-  logic       [   WrOutW-1:0]            resp_level;
+  logic                       ready_valid;
+  wr_burst_t                  ready_burst;
+  logic                       aw_load;
+  logic                       aw_fire;
+  logic                       awvalid_d;
+  logic                       awvalid_q;
+  addr_t                      awaddr_d;
+  addr_t                      awaddr_q;
+  logic       [  AxiLenW-1:0] awlen_d;
+  logic       [  AxiLenW-1:0] awlen_q;
+  byte_sel_t                  aw_first_byte_q;
+  byte_sel_t                  aw_last_byte_q;
+  logic       [   WrOutW-1:0] out_d;
+  logic       [   WrOutW-1:0] out_q;
+  logic                       resp_ready;
+  logic                       resp_valid;
+  wr_resp_t                   resp_head;
+  logic       [   WrOutW-1:0] resp_level;
 
   // Data channel
-  logic                                  wq_ready;
-  logic                                  wq_valid;
-  wr_data_t                              wq_head;
-  logic                                  w_issue;
-  logic                                  w_burst_end;
-  logic                                  w_pop;
-  logic       [          1:0]            w_occ;
-  logic       [  AxiLenW-1:0]            w_cnt_q;
-  logic                                  inflight_q;
-  logic                                  inflight_last_q;
-  strb_t                                 issue_strb;
-  strb_t                                 inflight_strb_q;
-  logic                                  wvalid_d;
-  logic                                  wvalid_q;
-  logic                                  wlast_d;
-  logic                                  wlast_q;
-  beat_t                                 wdata_d;
-  beat_t                                 wdata_q;
-  strb_t                                 wstrb_d;
-  strb_t                                 wstrb_q;
-  logic                                  skid_valid_d;
-  logic                                  skid_valid_q;
-  logic                                  skid_last_q;
-  beat_t                                 skid_data_q;
-  strb_t                                 skid_strb_q;
-  logic                                  skid_load;
+  logic                       wq_ready;
+  logic                       wq_valid;
+  wr_data_t                   wq_head;
+  logic                       w_issue;
+  logic                       w_burst_end;
+  logic                       w_pop;
+  logic       [          1:0] w_occ;
+  logic       [  AxiLenW-1:0] w_cnt_q;
+  logic                       inflight_q;
+  logic                       inflight_last_q;
+  strb_t                      issue_strb;
+  strb_t                      inflight_strb_q;
+  logic                       wvalid_d;
+  logic                       wvalid_q;
+  logic                       wlast_d;
+  logic                       wlast_q;
+  beat_t                      wdata_d;
+  beat_t                      wdata_q;
+  strb_t                      wstrb_d;
+  strb_t                      wstrb_q;
+  logic                       skid_valid_d;
+  logic                       skid_valid_q;
+  logic                       skid_last_q;
+  beat_t                      skid_data_q;
+  strb_t                      skid_strb_q;
+  logic                       skid_load;
 
   // Responses and slot activity
-  logic                                  bready_q;
-  logic                                  b_fire;
-  logic                                  b_err;
-  logic                                  err_valid_q;
-  slot_t                                 err_slot_q;
-  addr_t                                 err_addr_q;
-  logic       [ NumSlots-1:0][PendW-1:0] pend_d;
-  logic       [ NumSlots-1:0][PendW-1:0] pend_q;
+  logic                       bready_q;
+  logic                       b_fire;
+  logic                       b_err;
+  logic                       err_valid_q;
+  slot_t                      err_slot_q;
+  addr_t                      err_addr_q;
+  logic                       burst_taken;
 
   // Take a beat only when the buffer and the burst queue have room
   assign wr_ready_o = (level_q != BufFull) && closed_ready;
@@ -472,32 +471,20 @@ module oyx_dma_wr
   assign wr_err_addr_o = err_addr_q;
 
   // Count bursts per slot from their first beat to their response
-  always_comb begin
-    for (int t = 0; t < NumSlots; t++) begin
-      pend_d[t] = pend_q[t];
-      if (in_fire && in_starts && (wr_i.slot == slot_t'(t))) begin
-        pend_d[t] = pend_d[t] + 1'b1;
-      end
-      if (b_fire && (resp_head.slot == slot_t'(t))) begin
-        pend_d[t] = pend_d[t] - 1'b1;
-      end
-      if (clear_i) begin
-        pend_d[t] = '0;
-      end
-    end
-  end
+  assign burst_taken = in_fire && in_starts;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pend_q <= '0;
-    end else begin
-      pend_q <= pend_d;
-    end
-  end
-
-  for (genvar t = 0; t < NumSlots; t++) begin : gen_slot_busy
-    assign slot_busy_o[t] = (pend_q[t] != '0);
-  end
+  oyx_dma_pending #(
+      .Adds(1)
+  ) u_pending (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .clear_i    (clear_i),
+      .add_i      (burst_taken),
+      .add_slot_i (wr_i.slot),
+      .done_i     (b_fire),
+      .done_slot_i(resp_head.slot),
+      .busy_o     (slot_busy_o)
+  );
 
   // Outstanding count and buffer
   `OYX_ASSERT(WritesOutstandingMax, 32'(out_q) <= MaxWritesOutstanding)
@@ -515,10 +502,6 @@ module oyx_dma_wr
 
   // Beat intake
   `OYX_ASSERT_STABLE(BeatHeld, wr_valid_i, wr_ready_o, wr_i)
-
-  for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_checks
-    `OYX_ASSERT(PendingNoWrap, pend_q[t] != '1)
-  end
 
 
   // Write channels
@@ -658,7 +641,7 @@ module oyx_dma_wr
   `OYX_ASSERT(ResponsesMatchQueue, resp_q == resp_live)
   for (genvar t = 0; t < NumSlots; t++) begin : gen_pend_sum_checks
     `OYX_ASSERT(PendingMatchesQueues,
-                32'(pend_q[t]) == 32'((open_cnt_q != '0) && (block_slot_q == slot_t'(t))) +
+                32'(u_pending.pend_q[t]) == 32'((open_cnt_q != '0) && (block_slot_q == slot_t'(t))) +
                 32'(ready_q[t]) + 32'(resp_q[t]))
   end
 `endif

@@ -23,10 +23,10 @@ credits: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-outstanding: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
-idle: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_IDLE oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
-credits: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_CREDITS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
-cover: read_slang -DSYNTHESIS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+outstanding: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_pending.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+idle: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_IDLE oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_pending.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+credits: read_slang -DSYNTHESIS -DOYX_FV_OUTSTANDING -DOYX_FV_CREDITS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_pending.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
+cover: read_slang -DSYNTHESIS oyx_pkg.sv oyx_dma_pkg.sv oyx_fifo.sv oyx_dma_pending.sv oyx_dma_rd.sv oyx_dma_rd_fv.sv --top oyx_dma_rd_fv
 prep -top oyx_dma_rd_fv
 async2sync
 dffunmap
@@ -36,5 +36,6 @@ dffunmap
 ../../rtl/oyx_pkg.sv
 ../../rtl/oyx_dma_pkg.sv
 ../../rtl/oyx_fifo.sv
+../../rtl/oyx_dma_pending.sv
 ../../rtl/oyx_dma_rd.sv
 oyx_dma_rd_fv.sv

@@ -271,7 +271,7 @@ module oyx_dma_rd_fv
         end
       end
       for (int t = 0; t < NumSlots; t++) begin
-        assert (32'(dut.pend_q[t]) == 32'(queued_q[StreamHn][t]) + 32'(queued_q[StreamIq][t]) +
+        assert (32'(dut.u_pending.pend_q[t]) == 32'(queued_q[StreamHn][t]) + 32'(queued_q[StreamIq][t]) +
                 32'(tracked_q[StreamHn][t]) + 32'(tracked_q[StreamIq][t]));
       end
       if (idle) assert ((out_count == '0) && !axi_req.ar_valid);

@@ -227,7 +227,7 @@ module oyx_dma_wr_fv
       for (int t = 0; t < NumSlots; t++) begin
         assert (ready_q[t] == ready_count[t]);
         assert (resp_q[t] == resp_count[t]);
-        assert (32'(dut.pend_q[t]) == 32'(open && (block_slot_q == slot_t'(t))) +
+        assert (32'(dut.u_pending.pend_q[t]) == 32'(open && (block_slot_q == slot_t'(t))) +
                 32'(ready_q[t]) + 32'(resp_q[t]));
       end
       if (dut.inflight_q && !dut.inflight_last_q) assert (level[QueueData] != '0);

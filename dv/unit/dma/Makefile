@@ -15,6 +15,7 @@ SOURCES := \
 	$(RTL)/oyx_fifo.sv \
 	$(RTL)/oyx_ram_1r1w.sv \
 	$(RTL)/macros/fakeregfile_64x64.sv \
+	$(RTL)/oyx_dma_pending.sv \
 	$(RTL)/oyx_dma_rd.sv \
 	$(RTL)/oyx_dma_wr.sv \
 	$(RTL)/oyx_dma.sv

@@ -26,10 +26,10 @@ module equal to the original on every run instead.
 | 13 | rtl/oyx_pack.sv | 425 | control | `rep_open_d = !llr_i.blk_last;` | `rep_open_d = llr_i.blk_last;` | tb/job_sinr_layout | |
 | 14 | rtl/oyx_regs.sv | 316 | control | `perf_eq_busy_q <= perf_eq_busy_q + CountW'(eq_busy_i);` | `perf_eq_busy_q <= perf_eq_busy_q - CountW'(eq_busy_i);` | tb/reg_perf_counters | |
 | 15 | rtl/oyx_pack.sv | 216 | control | `if (!llr_i.two_layers) begin` | `if (llr_i.two_layers) begin` | tb/job_sinr_layout | |
-| 16 | rtl/oyx_dma_rd.sv | 401 | data | `pend_d[t] = pend_d[t] + 1'b1;` | `pend_d[t] = pend_d[t] + 1'b0;` | unit/dma | |
+| 16 | rtl/oyx_dma_pending.sv | 30 | data | `pend_d[t] = pend_d[t] + 1'b1;` | `pend_d[t] = pend_d[t] + 1'b0;` | unit/dma | |
 | 17 | rtl/oyx_qrd.sv | 131 | data | `own[j] = '0;` | `own[j] = '1;` | unit/qrd | |
 | 18 | rtl/oyx_qrd_seq.sv | 441 | data | `pivot_d[load_ctx]        = '0;` | `pivot_d[load_ctx]        = '1;` | unit/qrd | |
-| 19 | rtl/oyx_dma_rd.sv | 183 | data | `second_d[s] = 1'b0;` | `second_d[s] = 1'b1;` | unit/dma | |
+| 19 | rtl/oyx_dma_rd.sv | 184 | data | `second_d[s] = 1'b0;` | `second_d[s] = 1'b1;` | unit/dma | |
 | 20 | rtl/oyx_aug_rows.sv | 120 | data | `fetch_active_d = 1'b0;` | `fetch_active_d = 1'b1;` | tb/job_4x4_64qam | |
 | 21 | rtl/oyx_filt.sv | 192 | data | `assign abs_re_d      = (sum.re < 0) ? SumW'(-sum.re) : SumW'(sum.re);` | `assign abs_re_d      = (sum.re <= 0) ? SumW'(-sum.re) : SumW'(sum.re);` | unit/qrd | equivalent: a zero sum negates to zero, so the absolute value is unchanged (eqy on oyx_filt) |
 | 22 | rtl/oyx_pkg.sv | 129 | data | `axi_burst.qos   = '0;` | `axi_burst.qos   = '1;` | unit/dma | |
