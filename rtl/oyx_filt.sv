@@ -51,15 +51,6 @@ module oyx_filt
   localparam int unsigned RowOffset = 23;
   localparam logic [RecipW-1:0] SafeRecip = RecipW'(1) << (RecipW - 1);
 
-  function automatic logic [LengthW-1:0] bit_length(input logic [SumW-1:0] value);
-    bit_length = '0;
-    for (int b = 0; b < SumW; b++) begin
-      if (value[b]) begin
-        bit_length = LengthW'(b + 1);
-      end
-    end
-  endfunction
-
   // Constellation weight factor 4 A^2 for each modulation order, in units of 2^-22
   function automatic logic [RecipW-1:0] weight_factor(input logic [DimW-1:0] qm);
     unique case (qm)

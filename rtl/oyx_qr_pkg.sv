@@ -35,6 +35,19 @@ package oyx_qr_pkg;
   localparam int unsigned ScaledW = 25;
   localparam int unsigned RowShiftW = 7;
 
+  // Bit length of a lane or filter sum, 0 for zero
+  localparam int unsigned LengthInputW = (AccumW > SumW) ? AccumW : SumW;
+  localparam int unsigned BitLengthW = $clog2(LengthInputW + 1);
+
+  function automatic logic [BitLengthW-1:0] bit_length(input logic [LengthInputW-1:0] value);
+    bit_length = '0;
+    for (int b = 0; b < LengthInputW; b++) begin
+      if (value[b]) begin
+        bit_length = BitLengthW'(b + 1);
+      end
+    end
+  endfunction
+
   typedef enum logic [2:0] {
     LANE_NONE   = 3'd0,
     LANE_P1     = 3'd1,

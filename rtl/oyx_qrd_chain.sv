@@ -45,26 +45,16 @@ module oyx_qrd_chain
     output logic        [NumCtx-1:0]             singular_o
 );
 
-  localparam int unsigned BitLenW = $clog2(AccumW + 1);
   localparam int unsigned MinLength = SingularBits + 1;
   localparam int unsigned MaxLength = NormTopBit + 2;
   localparam int signed FloorExp = 20;
   localparam int unsigned Y2Shift = 22;
   localparam logic [RsqInputW-1:0] SafeInput = RsqInputW'(1) << (RsqInputW - 2);
 
-  function automatic logic [BitLenW-1:0] bit_length(input logic [AccumW-1:0] value);
-    bit_length = '0;
-    for (int b = 0; b < AccumW; b++) begin
-      if (value[b]) begin
-        bit_length = BitLenW'(b + 1);
-      end
-    end
-  endfunction
-
   // Find the even shift of the pivot norm
   logic [AccumW-1:0] norm;
-  logic [BitLenW-1:0] norm_length;
-  logic [BitLenW-1:0] clamped_length;
+  logic [BitLengthW-1:0] norm_length;
+  logic [BitLengthW-1:0] clamped_length;
   logic norm_singular;
   logic start1_d;
   logic start1_q;
@@ -78,14 +68,14 @@ module oyx_qrd_chain
 
   assign norm = accum_re_i[ctl7_i.pivot];
   assign norm_length = bit_length(norm);
-  assign norm_singular = norm_length < BitLenW'(MinLength);
+  assign norm_singular = norm_length < BitLengthW'(MinLength);
 
   always_comb begin
     clamped_length = norm_length;
-    if (norm_length < BitLenW'(MinLength)) begin
-      clamped_length = BitLenW'(MinLength);
-    end else if (norm_length > BitLenW'(MaxLength)) begin
-      clamped_length = BitLenW'(MaxLength);
+    if (norm_length < BitLengthW'(MinLength)) begin
+      clamped_length = BitLengthW'(MinLength);
+    end else if (norm_length > BitLengthW'(MaxLength)) begin
+      clamped_length = BitLengthW'(MaxLength);
     end
   end
 
@@ -326,7 +316,8 @@ module oyx_qrd_chain
   `OYX_ASSERT(
       NormInScalingRange,
       (start1_q && !singular1_q) |-> (scaled >= AccumW'(SafeInput) && scaled < (AccumW'(1) << RsqInputW)))
-  `OYX_ASSERT(NormBelowTop, (start1_d && !norm_singular) |-> (norm_length <= BitLenW'(MaxLength)))
+  `OYX_ASSERT(NormBelowTop,
+              (start1_d && !norm_singular) |-> (norm_length <= BitLengthW'(MaxLength)))
   `OYX_ASSERT(DiagonalPositive, (rsp_valid_q && !singular_q[rsp_ctx_q]) |-> (rsp_y_q != '0))
   `OYX_ASSERT(
       SquareFits,
