@@ -24,5 +24,5 @@ bind oyx_qrd_chain oyx_cover_pivot u_cover_pivot (
     .rst_ni        (rst_ni),
     .shift_lowest  (start1_q && !capture_singular_o && shift1_q == -ShiftW'(1)),
     .singular_pivot(start1_q && singular1_q),
-    .norm_above_top(start1_d && norm_length > BitLenW'(MaxLength))
+    .norm_above_top(start1_d && norm_length > BitLengthW'(MaxLength))
 );
