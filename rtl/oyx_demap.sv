@@ -67,24 +67,6 @@ module oyx_demap
 
   typedef rule_t [Orders-1:0][DimBits-1:0][Bins-1:0] rule_table_t;
 
-  // Item fields that pass through
-  typedef struct packed {
-    item_kind_e              kind;
-    slot_t                   slot;
-    logic                    eoj;
-    logic                    blk_last;
-    logic                    re_last;
-    logic [PrbW-1:0]         prb;
-    logic [SymW-1:0]         sym;
-    logic                    occ;
-    logic [ReW-1:0]          re;
-    logic [1:0]              lpair;
-    logic                    two_layers;
-    logic [1:0][ReportW-1:0] report;
-    logic                    singular;
-    logic                    floored;
-  } meta_t;
-
   // One nonzero digit of a scale in canonical signed-digit form
   typedef struct packed {
     logic                   used;
@@ -227,78 +209,63 @@ module oyx_demap
   localparam digit_table_t ScaleDigitTable = build_digits();
 
   // Item fields held in the output buffer
-  logic                                                  meta_ready;
-  logic                                                  meta_valid;
-  meta_t                                                 meta_in;
-  meta_t                                                 meta_out;
+  logic                                                   meta_ready;
+  logic                                                   meta_valid;
+  item_header_t                                           meta_in;
+  item_header_t                                           meta_out;
 
   // Results in item order
-  logic                                                  result_valid;
-  logic                                                  result_ready;
-  logic                                                  result_write;
-  result_t                                               result_in;
-  result_t                                               result_out;
-  logic                                                  pop;
+  logic                                                   result_valid;
+  logic                                                   result_ready;
+  logic                                                   result_write;
+  result_t                                                result_in;
+  result_t                                                result_out;
+  logic                                                   pop;
 
   // Passes through the datapath and their valid bits
-  logic                                                  take;
-  logic                                                  pass;
-  logic                                                  pass_upper;
-  logic        [   Stages-1:0]                           valid_d;
-  logic        [   Stages-1:0]                           valid_q;
+  logic                                                   take;
+  logic                                                   pass;
+  logic                                                   pass_upper;
+  logic         [   Stages-1:0]                           valid_d;
+  logic         [   Stages-1:0]                           valid_q;
 
   // Stage 1: scaled symbol
-  logic signed [       ZW-1:0]                           z_d            [Layers][Dims];
-  logic signed [       ZW-1:0]                           z_q            [Layers][Dims];
-  logic        [   Layers-1:0][     MantW-1:0]           mant1_d;
-  logic        [   Layers-1:0][     MantW-1:0]           mant1_q;
-  logic        [   Layers-1:0][WeightExpW-1:0]           exp1_d;
-  logic        [   Layers-1:0][WeightExpW-1:0]           exp1_q;
-  logic        [   OrderW-1:0]                           order1_d;
-  logic        [   OrderW-1:0]                           order1_q;
+  logic signed  [       ZW-1:0]                           z_d            [Layers][Dims];
+  logic signed  [       ZW-1:0]                           z_q            [Layers][Dims];
+  logic         [   Layers-1:0][     MantW-1:0]           mant1_d;
+  logic         [   Layers-1:0][     MantW-1:0]           mant1_q;
+  logic         [   Layers-1:0][WeightExpW-1:0]           exp1_d;
+  logic         [   Layers-1:0][WeightExpW-1:0]           exp1_q;
+  logic         [   OrderW-1:0]                           order1_d;
+  logic         [   OrderW-1:0]                           order1_q;
 
   // Stage 2: symbol times the weight mantissa
-  logic signed [WeightedW-1:0]                           weighted_d     [Layers][Dims];
-  logic signed [WeightedW-1:0]                           weighted_q     [Layers][Dims];
-  logic        [     BinW-1:0]                           bin_d          [Layers][Dims];
-  logic        [     BinW-1:0]                           bin_q          [Layers][Dims];
-  logic                                                  neg_d          [Layers][Dims];
-  logic                                                  neg_q          [Layers][Dims];
-  logic        [   Layers-1:0][     MantW-1:0]           mant2_q;
-  logic        [   Layers-1:0][WeightExpW-1:0]           exp2_q;
-  logic        [   OrderW-1:0]                           order2_q;
+  logic signed  [WeightedW-1:0]                           weighted_d     [Layers][Dims];
+  logic signed  [WeightedW-1:0]                           weighted_q     [Layers][Dims];
+  logic         [     BinW-1:0]                           bin_d          [Layers][Dims];
+  logic         [     BinW-1:0]                           bin_q          [Layers][Dims];
+  logic                                                   neg_d          [Layers][Dims];
+  logic                                                   neg_q          [Layers][Dims];
+  logic         [   Layers-1:0][     MantW-1:0]           mant2_q;
+  logic         [   Layers-1:0][WeightExpW-1:0]           exp2_q;
+  logic         [   OrderW-1:0]                           order2_q;
 
   // Stage 3: weighted distance terms, without the bits below the least shift
-  logic signed [    KeptW-1:0]                           kept_d         [Layers][Dims] [DimBits];
-  logic signed [    KeptW-1:0]                           kept_q         [Layers][Dims] [DimBits];
-  logic        [   Layers-1:0][WeightExpW-1:0]           exp3_q;
+  logic signed  [    KeptW-1:0]                           kept_d         [Layers][Dims] [DimBits];
+  logic signed  [    KeptW-1:0]                           kept_q         [Layers][Dims] [DimBits];
+  logic         [   Layers-1:0][WeightExpW-1:0]           exp3_q;
 
   // Rounded and clamped LLRs of each lane
-  logic        [   Layers-1:0][     MaxQm-1:0][LlrW-1:0] lane_llr;
-  logic        [   Layers-1:0][  LaneSatW-1:0]           lane_sat_count;
+  logic         [   Layers-1:0][     MaxQm-1:0][LlrW-1:0] lane_llr;
+  logic         [   Layers-1:0][  LaneSatW-1:0]           lane_sat_count;
 
   // Reserve an output entry for every item taken, because the pipeline never
   // stalls. An entry is held for Stages + 1 cycles at full rate and the free
   // count is seen one cycle late, so BufferDepth is Stages + 2.
-  assign meta_in = '{
-          kind: item_i.kind,
-          slot: item_i.slot,
-          eoj: item_i.eoj,
-          blk_last: item_i.blk_last,
-          re_last: item_i.re_last,
-          prb: item_i.prb,
-          sym: item_i.sym,
-          occ: item_i.occ,
-          re: item_i.re,
-          lpair: item_i.lpair,
-          two_layers: item_i.two_layers,
-          report: item_i.report,
-          singular: item_i.singular,
-          floored: item_i.floored
-      };
+  assign meta_in = item_i.header;
 
   oyx_fifo #(
-      .T    (meta_t),
+      .T    (item_header_t),
       .Depth(BufferDepth)
   ) u_meta_fifo (
       .clk_i      (clk_i),
@@ -332,7 +299,7 @@ module oyx_demap
 
   // Scale the symbol to units of 2^-8 A and round
   always_comb begin
-    order1_d = OrderW'(ctx_i[item_i.slot].qm[DimW-1:1] - 1'b1);
+    order1_d = OrderW'(ctx_i[item_i.header.slot].qm[DimW-1:1] - 1'b1);
     for (int j = 0; j < Layers; j++) begin
       logic [0:0] layer;
       layer = (Layers == ItemLayers) ? 1'(j) : pass_upper;
@@ -366,7 +333,7 @@ module oyx_demap
       logic [0:0] layer;
       logic       enable;
       layer = (Layers == ItemLayers) ? 1'(j) : pass_upper;
-      enable = (item_i.kind == ITEM_SYMBOL) && (layer == 1'b0 || item_i.two_layers);
+      enable = (item_i.header.kind == ITEM_SYMBOL) && (layer == 1'b0 || item_i.header.two_layers);
       mant1_d[j] = enable ? {item_i.weight[layer].exp != '0, item_i.weight[layer].mant} : '0;
       exp1_d[j] = item_i.weight[layer].exp;
     end
@@ -536,7 +503,7 @@ module oyx_demap
 
     // Take a two-layer symbol on its second pass. The entry reserved by the
     // first pass stays free, because no other item is taken in between.
-    assign split        = (item_i.kind == ITEM_SYMBOL) && item_i.two_layers;
+    assign split        = (item_i.header.kind == ITEM_SYMBOL) && item_i.header.two_layers;
     assign item_ready_o = meta_ready && (!split || second_q);
     assign pass_upper   = second_q;
 
@@ -621,23 +588,10 @@ module oyx_demap
   assign llr_valid_o = result_valid;
 
   always_comb begin
-    llr_o            = '0;
-    llr_o.kind       = meta_out.kind;
-    llr_o.slot       = meta_out.slot;
-    llr_o.eoj        = meta_out.eoj;
-    llr_o.blk_last   = meta_out.blk_last;
-    llr_o.re_last    = meta_out.re_last;
-    llr_o.prb        = meta_out.prb;
-    llr_o.sym        = meta_out.sym;
-    llr_o.occ        = meta_out.occ;
-    llr_o.re         = meta_out.re;
-    llr_o.lpair      = meta_out.lpair;
-    llr_o.two_layers = meta_out.two_layers;
-    llr_o.report     = meta_out.report;
-    llr_o.singular   = meta_out.singular;
-    llr_o.floored    = meta_out.floored;
-    llr_o.llr        = result_out.llr;
-    llr_o.sat_count  = result_out.sat_count;
+    llr_o           = '0;
+    llr_o.header    = meta_out;
+    llr_o.llr       = result_out.llr;
+    llr_o.sat_count = result_out.sat_count;
   end
 
   // Handshake checks, relaxed by a clear
@@ -649,7 +603,7 @@ module oyx_demap
 
   `OYX_ASSERT(ItemHeld, item_stalled |=> clear_i || (item_valid_i && $stable(item_i)))
   `OYX_ASSERT(LlrHeld, llr_stalled |=> clear_i || (llr_valid_o && $stable(llr_o)))
-  `OYX_ASSERT(QmValid, pass |-> (ctx_i[item_i.slot].qm inside {4'd2, 4'd4, 4'd6, 4'd8}))
+  `OYX_ASSERT(QmValid, pass |-> (ctx_i[item_i.header.slot].qm inside {4'd2, 4'd4, 4'd6, 4'd8}))
   `OYX_ASSERT(LayersSupported, Layers inside {1, ItemLayers})
 
   // Buffer space checks

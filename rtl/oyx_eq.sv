@@ -236,34 +236,34 @@ module oyx_eq
 
   // Build the item fields
   always_comb begin
-    issue_meta                 = '0;
-    issue_meta.item.slot       = pair_q.pair.slot;
-    issue_meta.item.prb        = pair_q.pair.prb + PrbW'(task_q && !two_occ_q);
-    issue_meta.item.occ        = two_occ_q && cur_task;
-    issue_meta.item.lpair      = lpair_q;
-    issue_meta.item.two_layers = two_layers;
+    issue_meta                        = '0;
+    issue_meta.item.header.slot       = pair_q.pair.slot;
+    issue_meta.item.header.prb        = pair_q.pair.prb + PrbW'(task_q && !two_occ_q);
+    issue_meta.item.header.occ        = two_occ_q && cur_task;
+    issue_meta.item.header.lpair      = lpair_q;
+    issue_meta.item.header.two_layers = two_layers;
 
     if (phase_q == PHASE_SINR) begin
-      issue_meta.item.kind     = ITEM_SINR;
-      issue_meta.item.blk_last = lpair_done;
-      issue_meta.item.singular = fbuf_singular_i[pair_q.bank][task_q];
-      issue_meta.item.floored  = fbuf_floored_i[pair_q.bank][task_q];
+      issue_meta.item.header.kind     = ITEM_SINR;
+      issue_meta.item.header.blk_last = lpair_done;
+      issue_meta.item.header.singular = fbuf_singular_i[pair_q.bank][task_q];
+      issue_meta.item.header.floored  = fbuf_floored_i[pair_q.bank][task_q];
       if (!pair_q.pair.killed) begin
-        issue_meta.item.report[0] = info[0].report;
+        issue_meta.item.header.report[0] = info[0].report;
         if (two_layers) begin
-          issue_meta.item.report[1] = info[1].report;
+          issue_meta.item.header.report[1] = info[1].report;
         end
       end
     end else begin
-      issue_meta.item.kind     = ITEM_SYMBOL;
-      issue_meta.item.sym      = sym_q;
-      issue_meta.item.re       = re_q;
-      issue_meta.item.re_last  = lpair_done;
-      issue_meta.item.blk_last = block_end;
-      issue_meta.item.eoj      = block_end && sym_done && prb_done && pair_q.pair.eoj;
-      issue_meta.mac           = !pair_q.pair.killed;
-      issue_meta.half          = half_q;
-      issue_meta.hold          = !last_beat;
+      issue_meta.item.header.kind     = ITEM_SYMBOL;
+      issue_meta.item.header.sym      = sym_q;
+      issue_meta.item.header.re       = re_q;
+      issue_meta.item.header.re_last  = lpair_done;
+      issue_meta.item.header.blk_last = block_end;
+      issue_meta.item.header.eoj      = block_end && sym_done && prb_done && pair_q.pair.eoj;
+      issue_meta.mac                  = !pair_q.pair.killed;
+      issue_meta.half                 = half_q;
+      issue_meta.hold                 = !last_beat;
       if (!pair_q.pair.killed) begin
         issue_meta.item.weight[0] = info[0].weight;
         if (two_layers) begin
@@ -432,7 +432,7 @@ module oyx_eq
         out_item.x[1] = last_meta.half ? mac_x[0] : '0;
       end else begin
         out_item.x[0] = mac_x[0];
-        out_item.x[1] = last_meta.item.two_layers ? mac_x[LayersPerCycle-1] : '0;
+        out_item.x[1] = last_meta.item.header.two_layers ? mac_x[LayersPerCycle-1] : '0;
       end
     end
   end

@@ -140,8 +140,8 @@ module oyx_pack
   logic                               eoj_valid_q;
 
   assign ctx = ctx_i[slot_q];
-  assign is_symbol = (llr_i.kind == ITEM_SYMBOL);
-  assign is_report = (llr_i.kind == ITEM_SINR);
+  assign is_symbol = (llr_i.header.kind == ITEM_SYMBOL);
+  assign is_report = (llr_i.header.kind == ITEM_SINR);
 
   // Take an item when the queue can hold the two beats it may close
   assign pop = (occ_q != '0) && wr_ready_i;
@@ -181,7 +181,7 @@ module oyx_pack
 
   // Arrange the LLRs of one or two layers back to back
   always_comb begin
-    item_bytes = llr_i.two_layers ? ItemBytesW'({ctx.qm, 1'b0}) : ItemBytesW'(ctx.qm);
+    item_bytes = llr_i.header.two_layers ? ItemBytesW'({ctx.qm, 1'b0}) : ItemBytesW'(ctx.qm);
     for (int i = 0; i < ItemBytes; i++) begin
       payload_strb[i] = (ItemBytesW'(i) < item_bytes);
       payload[i] = '0;
@@ -211,14 +211,14 @@ module oyx_pack
 
   // Place the report of one or two layers
   always_comb begin
-    rep_lane = llr_i.report;
+    rep_lane = llr_i.header.report;
     rep_lane_strb = 4'b1111;
-    if (!llr_i.two_layers) begin
+    if (!llr_i.header.two_layers) begin
       rep_lane[ReportLaneW-1:ReportW] = '0;
       rep_lane_strb = 4'b0011;
     end
-    rep_merged = (rep_open_q ? rep_data_q : '0) | ((ReportBytes * 8)'(rep_lane) << (llr_i.lpair * ReportLaneW));
-    rep_merged_strb = (rep_open_q ? rep_strb_q : '0) | (ReportBytes'(rep_lane_strb) << (llr_i.lpair * 4));
+    rep_merged = (rep_open_q ? rep_data_q : '0) | ((ReportBytes * 8)'(rep_lane) << (llr_i.header.lpair * ReportLaneW));
+    rep_merged_strb = (rep_open_q ? rep_strb_q : '0) | (ReportBytes'(rep_lane_strb) << (llr_i.header.lpair * 4));
   end
 
   // Form the beats an item closes
@@ -230,7 +230,7 @@ module oyx_pack
         slot: slot_q,
         addr: {start_beat, OffW'(0)},
         first: start_first,
-        last: llr_i.blk_last && !spill,
+        last: llr_i.header.blk_last && !spill,
         strb: lo_strb,
         data: lo_data
     };
@@ -244,14 +244,14 @@ module oyx_pack
     };
 
     if (take && is_symbol) begin
-      push_a = beat_full || llr_i.blk_last;
-      push_b = llr_i.blk_last && spill;
-    end else if (take && is_report && llr_i.blk_last) begin
+      push_a = beat_full || llr_i.header.blk_last;
+      push_b = llr_i.header.blk_last && spill;
+    end else if (take && is_report && llr_i.header.blk_last) begin
       push_a = 1'b1;
       beat_a.addr = {sinr_prb_q[AxiAddrW-1:BeatBytesW], OffW'(0)};
       beat_a.first = 1'b1;
       beat_a.last = 1'b1;
-      if (llr_i.occ) begin
+      if (llr_i.header.occ) begin
         beat_a.data = {rep_merged, (ReportBytes * 8)'(0)};
         beat_a.strb = {rep_merged_strb, ReportBytes'(0)};
       end else begin
@@ -309,7 +309,7 @@ module oyx_pack
       PACK_IDLE: begin
         if (llr_valid_i) begin
           phase_d    = PACK_SCALE;
-          slot_d     = llr_i.slot;
+          slot_d     = llr_i.header.slot;
           bit_d      = PrbBitW'(PrbW - 1);
           llr_prb_d  = '0;
           sinr_prb_d = '0;
@@ -331,7 +331,7 @@ module oyx_pack
         phase_d    = PACK_RUN;
       end
       PACK_RUN: begin
-        if (take && is_symbol && llr_i.blk_last) begin
+        if (take && is_symbol && llr_i.header.blk_last) begin
           if (prb_done) begin
             llr_prb_d = llr_sum;
             llr_blk_d = llr_sum;
@@ -341,10 +341,10 @@ module oyx_pack
             sym_d     = sym_q + 1'b1;
           end
         end
-        if (take && is_report && llr_i.blk_last && (llr_i.occ || !ctx.two_occ)) begin
+        if (take && is_report && llr_i.header.blk_last && (llr_i.header.occ || !ctx.two_occ)) begin
           sinr_prb_d = sinr_sum;
         end
-        if (take && llr_i.eoj) begin
+        if (take && llr_i.header.eoj) begin
           phase_d = PACK_DRAIN;
         end
       end
@@ -400,7 +400,7 @@ module oyx_pack
     rep_strb_d  = rep_strb_q;
 
     if (take && is_symbol) begin
-      if (llr_i.blk_last) begin
+      if (llr_i.header.blk_last) begin
         in_blk_d = 1'b0;
       end else if (beat_full) begin
         in_blk_d    = 1'b1;
@@ -420,7 +420,7 @@ module oyx_pack
     end
 
     if (take && is_report) begin
-      rep_open_d = !llr_i.blk_last;
+      rep_open_d = !llr_i.header.blk_last;
       rep_data_d = rep_merged;
       rep_strb_d = rep_merged_strb;
     end
@@ -456,15 +456,15 @@ module oyx_pack
     stats_d = stats_q;
     eoj_d   = eoj_q;
     if (take && is_symbol) begin
-      stats_d.re_count  = stats_q.re_count + 32'(llr_i.re_last);
+      stats_d.re_count  = stats_q.re_count + 32'(llr_i.header.re_last);
       stats_d.sat_count = stats_q.sat_count + 32'(llr_i.sat_count);
     end
-    if (take && is_report && (llr_i.lpair == '0)) begin
-      stats_d.singular_count = stats_q.singular_count + 16'(llr_i.singular);
-      stats_d.floored_count  = stats_q.floored_count + 16'(llr_i.floored);
+    if (take && is_report && (llr_i.header.lpair == '0)) begin
+      stats_d.singular_count = stats_q.singular_count + 16'(llr_i.header.singular);
+      stats_d.floored_count  = stats_q.floored_count + 16'(llr_i.header.floored);
     end
     stats_d.slot = slot_q;
-    if (take && llr_i.eoj) begin
+    if (take && llr_i.header.eoj) begin
       eoj_d   = stats_d;
       stats_d = '0;
     end
@@ -490,13 +490,14 @@ module oyx_pack
   `OYX_ASSERT_STABLE(ItemHeld, llr_valid_i, llr_ready_o, llr_i)
   `OYX_ASSERT_STABLE(BeatHeld, wr_valid_o, wr_ready_i, wr_o)
   `OYX_ASSERT(QueueWithinDepth, 32'(occ_q) <= OutDepth)
-  `OYX_ASSERT(ItemOfCurrentJob, take |-> (llr_i.slot == slot_q))
+  `OYX_ASSERT(ItemOfCurrentJob, take |-> (llr_i.header.slot == slot_q))
 
   // A report beat closed inside an LLR block would split that block's run of
   // beats at the DMA, so reports must arrive between blocks
   `OYX_ASSERT(ReportBetweenBlocks, (take && is_report) |-> !in_blk_q)
-  `OYX_ASSERT(EojOnBlockEnd, (take && llr_i.eoj) |-> llr_i.blk_last)
-  `OYX_ASSERT(EojLeavesNothing, (take && llr_i.eoj) |-> (is_symbol ? !rep_open_q : !in_blk_q))
+  `OYX_ASSERT(EojOnBlockEnd, (take && llr_i.header.eoj) |-> llr_i.header.blk_last)
+  `OYX_ASSERT(EojLeavesNothing,
+              (take && llr_i.header.eoj) |-> (is_symbol ? !rep_open_q : !in_blk_q))
   `OYX_ASSERT(EojAfterLastBeat, eoj_valid_o |-> (occ_q == '0))
   `OYX_ASSERT(
       QmKnown,
@@ -513,7 +514,7 @@ module oyx_pack
   logic [    31:0] rep_bytes;
 
   assign blk_bytes = blk_bytes_q + 32'(item_bytes);
-  assign rep_bytes = rep_bytes_q + (llr_i.two_layers ? 32'd4 : 32'd2);
+  assign rep_bytes = rep_bytes_q + (llr_i.header.two_layers ? 32'd4 : 32'd2);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -529,35 +530,38 @@ module oyx_pack
       blk_bytes_q <= '0;
       rep_bytes_q <= '0;
     end else if (take && is_symbol) begin
-      blk_bytes_q <= llr_i.blk_last ? '0 : blk_bytes;
-      if (llr_i.blk_last && prb_done) begin
+      blk_bytes_q <= llr_i.header.blk_last ? '0 : blk_bytes;
+      if (llr_i.header.blk_last && prb_done) begin
         prb_q <= prb_q + 1'b1;
       end
     end else if (take && is_report) begin
-      rep_bytes_q <= llr_i.blk_last ? '0 : rep_bytes;
-      if (llr_i.blk_last) begin
-        rep_occ_q <= ctx.two_occ && !llr_i.occ;
-        if (llr_i.occ || !ctx.two_occ) begin
+      rep_bytes_q <= llr_i.header.blk_last ? '0 : rep_bytes;
+      if (llr_i.header.blk_last) begin
+        rep_occ_q <= ctx.two_occ && !llr_i.header.occ;
+        if (llr_i.header.occ || !ctx.two_occ) begin
           rep_prb_q <= rep_prb_q + 1'b1;
         end
       end
     end
   end
 
-  `OYX_ASSERT(BlockInOrder, (take && is_symbol) |-> ((llr_i.prb == prb_q) && (llr_i.sym == sym_q)))
-  `OYX_ASSERT(BlockStartsAtFirstRe,
-              (take && is_symbol && !in_blk_q) |-> ((llr_i.re == '0) && (llr_i.lpair == '0)))
+  `OYX_ASSERT(BlockInOrder,
+              (take && is_symbol) |-> ((llr_i.header.prb == prb_q) && (llr_i.header.sym == sym_q)))
+  `OYX_ASSERT(
+      BlockStartsAtFirstRe,
+      (take && is_symbol && !in_blk_q) |-> ((llr_i.header.re == '0) && (llr_i.header.lpair == '0)))
   `OYX_ASSERT(
       BlockEndsAtLastRe,
-      (take && is_symbol && llr_i.blk_last) |-> (llr_i.re_last && (32'(llr_i.re) == RePerPrb - 1)))
+      (take && is_symbol && llr_i.header.blk_last) |-> (llr_i.header.re_last && (32'(llr_i.header.re) == RePerPrb - 1)))
   `OYX_ASSERT(
       BlockByteCount,
-      (take && is_symbol && llr_i.blk_last) |-> (blk_bytes == RePerPrb * 32'(ctx.n) * 32'(ctx.qm)))
-  `OYX_ASSERT(ReportInOrder,
-              (take && is_report) |-> ((llr_i.prb == rep_prb_q) && (llr_i.occ == rep_occ_q)))
+      (take && is_symbol && llr_i.header.blk_last) |-> (blk_bytes == RePerPrb * 32'(ctx.n) * 32'(ctx.qm)))
+  `OYX_ASSERT(
+      ReportInOrder,
+      (take && is_report) |-> ((llr_i.header.prb == rep_prb_q) && (llr_i.header.occ == rep_occ_q)))
   `OYX_ASSERT(ReportByteCount,
-              (take && is_report && llr_i.blk_last) |-> (rep_bytes == 2 * 32'(ctx.n)))
-  `OYX_ASSERT(ReportLayerOrder, (take && is_report) |-> (rep_open_q == (llr_i.lpair != '0)))
+              (take && is_report && llr_i.header.blk_last) |-> (rep_bytes == 2 * 32'(ctx.n)))
+  `OYX_ASSERT(ReportLayerOrder, (take && is_report) |-> (rep_open_q == (llr_i.header.lpair != '0)))
 `endif
 
 endmodule

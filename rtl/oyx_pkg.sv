@@ -391,6 +391,7 @@ package oyx_pkg;
     ITEM_SINR   = 1'b1
   } item_kind_e;
 
+  // Item fields that demap and pack pass on
   typedef struct packed {
     item_kind_e kind;
     slot_t slot;
@@ -403,30 +404,21 @@ package oyx_pkg;
     logic [ReW-1:0] re;
     logic [1:0] lpair;
     logic two_layers;
-    cplx16_t [1:0] x;
-    weight_t [1:0] weight;
     logic [1:0][ReportW-1:0] report;
     logic singular;
     logic floored;
+  } item_header_t;
+
+  typedef struct packed {
+    item_header_t  header;
+    cplx16_t [1:0] x;
+    weight_t [1:0] weight;
   } eq_item_t;
 
   typedef struct packed {
-    item_kind_e kind;
-    slot_t slot;
-    logic eoj;
-    logic blk_last;
-    logic re_last;
-    logic [PrbW-1:0] prb;
-    logic [SymW-1:0] sym;
-    logic occ;
-    logic [ReW-1:0] re;
-    logic [1:0] lpair;
-    logic two_layers;
+    item_header_t header;
     logic [1:0][MaxQm-1:0][LlrW-1:0] llr;
     logic [4:0] sat_count;
-    logic [1:0][ReportW-1:0] report;
-    logic singular;
-    logic floored;
   } llr_item_t;
 
   // Write beats from pack to the DMA; one block is one burst before 4 KB splitting

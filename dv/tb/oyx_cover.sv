@@ -119,7 +119,7 @@ module oyx_cover
   assign aw_take = m_axi_awvalid_o && m_axi_awready_i;
   assign b_take = m_axi_bvalid_i && m_axi_bready_o;
   assign pair_ctx = ctx[pair.slot];
-  assign item_ctx = ctx[item.slot];
+  assign item_ctx = ctx[item.header.slot];
 
   // Count entries, queued descriptors and outstanding bursts
   logic [LevelW-1:0] entries_q;
@@ -183,7 +183,7 @@ module oyx_cover
   assign banks_overlap =
       (bank_state[0] == BANK_EQ_READING && bank_state[1] == BANK_QR_WRITING) ||
       (bank_state[1] == BANK_EQ_READING && bank_state[0] == BANK_QR_WRITING);
-  assign shape_change = pair_take && !pair.killed && item_valid && item.slot != pair.slot &&
+  assign shape_change = pair_take && !pair.killed && item_valid && item.header.slot != pair.slot &&
       (item_ctx.m != pair_ctx.m || item_ctx.n != pair_ctx.n);
   assign layer_change = desc_take && !desc_entry.flushed && last_count_q == PrbW'(1) &&
       desc_entry.words[1][7:4] != last_n_q;
@@ -296,13 +296,13 @@ module oyx_cover
   logic llr_low;
   job_ctx_t llr_ctx;
 
-  assign llr_ctx = ctx[llr.slot];
+  assign llr_ctx = ctx[llr.header.slot];
 
   always_comb begin
     symbol_high = 1'b0;
     symbol_low  = 1'b0;
     for (int l = 0; l < 2; l++) begin
-      if (item_valid && item_ready && item.kind == ITEM_SYMBOL && (l == 0 || item.two_layers)) begin
+      if (item_valid && item_ready && item.header.kind == ITEM_SYMBOL && (l == 0 || item.header.two_layers)) begin
         symbol_high |= (item.x[l].re == XMax) || (item.x[l].im == XMax);
         symbol_low |= (item.x[l].re == XMin) || (item.x[l].im == XMin);
       end
@@ -314,7 +314,7 @@ module oyx_cover
     llr_low  = 1'b0;
     for (int l = 0; l < 2; l++) begin
       for (int b = 0; b < MaxQm; b++) begin
-        if (llr_valid && llr_ready && llr.kind == ITEM_SYMBOL && (l == 0 || llr.two_layers) &&
+        if (llr_valid && llr_ready && llr.header.kind == ITEM_SYMBOL && (l == 0 || llr.header.two_layers) &&
             b < int'(llr_ctx.qm)) begin
           llr_high |= $signed(llr.llr[l][b]) == LlrMax;
           llr_low |= $signed(llr.llr[l][b]) == LlrMin;
