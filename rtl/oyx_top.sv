@@ -293,46 +293,26 @@ module oyx_top
       .axi_wr_rsp_i   (axi_wr_rsp)
   );
 
-  // Connect the AXI write channels
-  assign m_axi_awid_o        = axi_wr_req.aw.id;
-  assign m_axi_awaddr_o      = axi_wr_req.aw.addr;
-  assign m_axi_awlen_o       = axi_wr_req.aw.len;
-  assign m_axi_awsize_o      = axi_wr_req.aw.size;
-  assign m_axi_awburst_o     = axi_wr_req.aw.burst;
-  assign m_axi_awlock_o      = axi_wr_req.aw.lock;
-  assign m_axi_awcache_o     = axi_wr_req.aw.cache;
-  assign m_axi_awprot_o      = axi_wr_req.aw.prot;
-  assign m_axi_awqos_o       = axi_wr_req.aw.qos;
-  assign m_axi_awvalid_o     = axi_wr_req.aw_valid;
-  assign m_axi_wdata_o       = axi_wr_req.w.data;
-  assign m_axi_wstrb_o       = axi_wr_req.w.strb;
-  assign m_axi_wlast_o       = axi_wr_req.w.last;
-  assign m_axi_wvalid_o      = axi_wr_req.w_valid;
-  assign m_axi_bready_o      = axi_wr_req.b_ready;
-  assign axi_wr_rsp.aw_ready = m_axi_awready_i;
-  assign axi_wr_rsp.w_ready  = m_axi_wready_i;
-  assign axi_wr_rsp.b_valid  = m_axi_bvalid_i;
-  assign axi_wr_rsp.b.id     = m_axi_bid_i;
-  assign axi_wr_rsp.b.resp   = m_axi_bresp_i;
+  // Connect the AXI ports in the field order of the channel structs
+  assign {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
+          m_axi_awlock_o, m_axi_awcache_o, m_axi_awprot_o, m_axi_awqos_o} = axi_wr_req.aw;
+  assign {m_axi_wlast_o, m_axi_wstrb_o, m_axi_wdata_o} = axi_wr_req.w;
+  assign {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o,
+          m_axi_arlock_o, m_axi_arcache_o, m_axi_arprot_o, m_axi_arqos_o} = axi_rd_req.ar;
+  assign axi_wr_rsp.b = {m_axi_bid_i, m_axi_bresp_i};
+  assign axi_rd_rsp.r = {m_axi_rid_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rdata_i};
 
-  // Connect the AXI read channels
-  assign m_axi_arid_o        = axi_rd_req.ar.id;
-  assign m_axi_araddr_o      = axi_rd_req.ar.addr;
-  assign m_axi_arlen_o       = axi_rd_req.ar.len;
-  assign m_axi_arsize_o      = axi_rd_req.ar.size;
-  assign m_axi_arburst_o     = axi_rd_req.ar.burst;
-  assign m_axi_arlock_o      = axi_rd_req.ar.lock;
-  assign m_axi_arcache_o     = axi_rd_req.ar.cache;
-  assign m_axi_arprot_o      = axi_rd_req.ar.prot;
-  assign m_axi_arqos_o       = axi_rd_req.ar.qos;
-  assign m_axi_arvalid_o     = axi_rd_req.ar_valid;
-  assign m_axi_rready_o      = axi_rd_req.r_ready;
+  // Connect the handshakes
+  assign m_axi_awvalid_o = axi_wr_req.aw_valid;
+  assign m_axi_wvalid_o = axi_wr_req.w_valid;
+  assign m_axi_bready_o = axi_wr_req.b_ready;
+  assign m_axi_arvalid_o = axi_rd_req.ar_valid;
+  assign m_axi_rready_o = axi_rd_req.r_ready;
+  assign axi_wr_rsp.aw_ready = m_axi_awready_i;
+  assign axi_wr_rsp.w_ready = m_axi_wready_i;
+  assign axi_wr_rsp.b_valid = m_axi_bvalid_i;
   assign axi_rd_rsp.ar_ready = m_axi_arready_i;
-  assign axi_rd_rsp.r_valid  = m_axi_rvalid_i;
-  assign axi_rd_rsp.r.id     = m_axi_rid_i;
-  assign axi_rd_rsp.r.data   = m_axi_rdata_i;
-  assign axi_rd_rsp.r.resp   = m_axi_rresp_i;
-  assign axi_rd_rsp.r.last   = m_axi_rlast_i;
+  assign axi_rd_rsp.r_valid = m_axi_rvalid_i;
 
   oyx_aug u_aug (
       .clk_i          (clk_i),
