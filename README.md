@@ -152,9 +152,13 @@ no negative setup or hold slack at WC and BC.
 Each unit synthesized alone at the product size (`SYNTH_UNIT=<unit> make
 synth`), standard cells and their area, macros, and the worst setup slack at
 WC before placement. Every unit meets the clock with the port budgets
-applied to its own ports. oyx_qrd was synthesized on the previous RTL of its
-files, which differs from the release only by the simulation assertions and
-the Lanes parameter at its default.
+applied to its own ports. oyx_qrd was synthesized after its lanes moved to
+three real multipliers per complex product, and its worst path is the lane
+accumulator. With four multipliers, the previous RTL of its files gave
+202,901 cells on 25,506 um2 and +219 ps in make synth. oyx_dma, oyx_eq,
+oyx_demap and oyx_pack were synthesized before their AXI channels, slot
+counters and item fields were moved into shared structs and a shared
+module, and were not synthesized again.
 
 | Unit | Cells | Cell area | Macros | Worst setup slack at WC |
 |---|---|---|---|---|
@@ -163,7 +167,7 @@ the Lanes parameter at its default.
 | oyx_dma | 15,251 | 2,096 um2 | 4 fakeregfile_64x64 (936 um2) | +1,403 ps |
 | oyx_aug | 39,496 | 4,811 um2 | 4 fakeregfile_64x64 (936 um2) | +573 ps |
 | oyx_rsqrt | 20,949 | 2,693 um2 | none | +816 ps |
-| oyx_qrd | 202,901 | 25,506 um2 | 6 fakeregfile_64x64 | +219 ps |
+| oyx_qrd | 175,979 | 22,236 um2 | 6 fakeregfile_64x64 (1,404 um2) | +220 ps |
 | oyx_filt | 29,529 | 4,017 um2 | 2 fakeregfile_64x64 (468 um2) | +910 ps |
 | oyx_fbuf | 4,791 | 818 um2 | 12 fakeregfile_32x46 (1,226 um2) | +1,689 ps |
 | oyx_eq | 114,412 | 14,876 um2 | 4 fakeregfile_128x64 (1,124 um2) | +658 ps |
@@ -175,7 +179,8 @@ on 65,261 um2 and 33 register file macros on 6,375 um2, 71,637 um2 in all.
 Its worst setup slack at WC before placement is +158 ps (a demapper product
 into its LLR window register), and no endpoint fails, so TNS is 0. The run
 took 65 minutes with a peak of 2.2 GB. It was made before the two small
-changes to oyx_regs that this release also carries, and was not repeated.
+changes to oyx_regs that this release also carries and before the QR lanes
+took three multipliers, and was not repeated.
 
 The synthesized netlist of the whole block leaves reset from unknown state
 with every control output known (make gl-reset, Icarus, 203 cycles). The
@@ -218,9 +223,10 @@ Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
 - make pnr does not pass, because four units are not routed. oyx_qrd at two
-  lanes (58,351 cells) and oyx_eq at one layer per cycle (66,296 cells) are
-  over the 40,000-cell limit of make pnr (`PNR_UNITS=<unit> make pnr` stops
-  after synthesis), because routing takes about 10 GB for 30,000 cells here.
+  lanes (58,351 cells, measured with four multipliers per lane product) and
+  oyx_eq at one layer per cycle (66,296 cells) are over the 40,000-cell limit
+  of make pnr (`PNR_UNITS=<unit> make pnr` stops after synthesis), because
+  routing takes about 10 GB for 30,000 cells here.
   About 37,000 cells of oyx_qrd sit outside its lanes, so even one lane stays
   over the limit. oyx_demap and oyx_aug were placed and given their clock
   trees, with no negative slack at WC after CTS (setup +383 and +320 ps, hold
