@@ -54,6 +54,81 @@ package oyx_pkg;
   localparam logic [1:0] AxiRespSlverr = 2'b10;
   localparam logic [1:0] AxiRespDecerr = 2'b11;
 
+  // AXI channels of the master port
+  // The data field of a channel is placed last, in the low bits.
+  typedef struct packed {
+    logic [AxiIdW-1:0]  id;
+    addr_t              addr;
+    logic [AxiLenW-1:0] len;
+    logic [2:0]         size;
+    logic [1:0]         burst;
+    logic               lock;
+    logic [3:0]         cache;
+    logic [2:0]         prot;
+    logic [3:0]         qos;
+  } axi_addr_t;
+
+  typedef struct packed {
+    logic  last;
+    strb_t strb;
+    beat_t data;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdW-1:0] id;
+    logic [1:0]        resp;
+    logic              last;
+    beat_t             data;
+  } axi_r_t;
+
+  // Read channels, to the slave and back
+  typedef struct packed {
+    axi_addr_t ar;
+    logic      ar_valid;
+    logic      r_ready;
+  } axi_rd_req_t;
+
+  typedef struct packed {
+    logic   ar_ready;
+    logic   r_valid;
+    axi_r_t r;
+  } axi_rd_rsp_t;
+
+  // Write channels, to the slave and back
+  typedef struct packed {
+    axi_addr_t aw;
+    logic      aw_valid;
+    logic      b_ready;
+    logic      w_valid;
+    axi_w_t    w;
+  } axi_wr_req_t;
+
+  typedef struct packed {
+    logic   aw_ready;
+    logic   w_ready;
+    logic   b_valid;
+    axi_b_t b;
+  } axi_wr_rsp_t;
+
+  // Build an INCR burst of full beats with the fixed attributes
+  function automatic axi_addr_t axi_burst(logic [AxiIdW-1:0] id, addr_t addr,
+                                          logic [AxiLenW-1:0] len);
+    axi_burst.id    = id;
+    axi_burst.addr  = addr;
+    axi_burst.len   = len;
+    axi_burst.size  = AxiSizeBeat;
+    axi_burst.burst = AxiBurstIncr;
+    axi_burst.lock  = 1'b0;
+    axi_burst.cache = AxiCacheDefault;
+    axi_burst.prot  = '0;
+    axi_burst.qos   = '0;
+  endfunction
+
   // Buffer sizes in beats
   localparam int unsigned HnStageBeats = 36;
   localparam int unsigned IqBufBeats = 128;
@@ -316,6 +391,7 @@ package oyx_pkg;
     ITEM_SINR   = 1'b1
   } item_kind_e;
 
+  // Item fields that demap and pack pass on
   typedef struct packed {
     item_kind_e kind;
     slot_t slot;
@@ -328,30 +404,21 @@ package oyx_pkg;
     logic [ReW-1:0] re;
     logic [1:0] lpair;
     logic two_layers;
-    cplx16_t [1:0] x;
-    weight_t [1:0] weight;
     logic [1:0][ReportW-1:0] report;
     logic singular;
     logic floored;
+  } item_header_t;
+
+  typedef struct packed {
+    item_header_t  header;
+    cplx16_t [1:0] x;
+    weight_t [1:0] weight;
   } eq_item_t;
 
   typedef struct packed {
-    item_kind_e kind;
-    slot_t slot;
-    logic eoj;
-    logic blk_last;
-    logic re_last;
-    logic [PrbW-1:0] prb;
-    logic [SymW-1:0] sym;
-    logic occ;
-    logic [ReW-1:0] re;
-    logic [1:0] lpair;
-    logic two_layers;
+    item_header_t header;
     logic [1:0][MaxQm-1:0][LlrW-1:0] llr;
     logic [4:0] sat_count;
-    logic [1:0][ReportW-1:0] report;
-    logic singular;
-    logic floored;
   } llr_item_t;
 
   // Write beats from pack to the DMA; one block is one burst before 4 KB splitting

@@ -148,6 +148,12 @@ module oyx_top
   slot_t                                         wr_err_slot;
   addr_t                                         wr_err_addr;
 
+  // AXI channels
+  axi_rd_req_t                                   axi_rd_req;
+  axi_rd_rsp_t                                   axi_rd_rsp;
+  axi_wr_req_t                                   axi_wr_req;
+  axi_wr_rsp_t                                   axi_wr_rsp;
+
   // Reciprocal unit
   logic          [RsqClients-1:0]                rsq_req_valid;
   rsq_req_t      [RsqClients-1:0]                rsq_req;
@@ -283,44 +289,32 @@ module oyx_top
       .wr_err_valid_o (wr_err_valid),
       .wr_err_slot_o  (wr_err_slot),
       .wr_err_addr_o  (wr_err_addr),
-      .m_axi_awid_o   (m_axi_awid_o),
-      .m_axi_awaddr_o (m_axi_awaddr_o),
-      .m_axi_awlen_o  (m_axi_awlen_o),
-      .m_axi_awsize_o (m_axi_awsize_o),
-      .m_axi_awburst_o(m_axi_awburst_o),
-      .m_axi_awlock_o (m_axi_awlock_o),
-      .m_axi_awcache_o(m_axi_awcache_o),
-      .m_axi_awprot_o (m_axi_awprot_o),
-      .m_axi_awqos_o  (m_axi_awqos_o),
-      .m_axi_awvalid_o(m_axi_awvalid_o),
-      .m_axi_awready_i(m_axi_awready_i),
-      .m_axi_wdata_o  (m_axi_wdata_o),
-      .m_axi_wstrb_o  (m_axi_wstrb_o),
-      .m_axi_wlast_o  (m_axi_wlast_o),
-      .m_axi_wvalid_o (m_axi_wvalid_o),
-      .m_axi_wready_i (m_axi_wready_i),
-      .m_axi_bid_i    (m_axi_bid_i),
-      .m_axi_bresp_i  (m_axi_bresp_i),
-      .m_axi_bvalid_i (m_axi_bvalid_i),
-      .m_axi_bready_o (m_axi_bready_o),
-      .m_axi_arid_o   (m_axi_arid_o),
-      .m_axi_araddr_o (m_axi_araddr_o),
-      .m_axi_arlen_o  (m_axi_arlen_o),
-      .m_axi_arsize_o (m_axi_arsize_o),
-      .m_axi_arburst_o(m_axi_arburst_o),
-      .m_axi_arlock_o (m_axi_arlock_o),
-      .m_axi_arcache_o(m_axi_arcache_o),
-      .m_axi_arprot_o (m_axi_arprot_o),
-      .m_axi_arqos_o  (m_axi_arqos_o),
-      .m_axi_arvalid_o(m_axi_arvalid_o),
-      .m_axi_arready_i(m_axi_arready_i),
-      .m_axi_rid_i    (m_axi_rid_i),
-      .m_axi_rdata_i  (m_axi_rdata_i),
-      .m_axi_rresp_i  (m_axi_rresp_i),
-      .m_axi_rlast_i  (m_axi_rlast_i),
-      .m_axi_rvalid_i (m_axi_rvalid_i),
-      .m_axi_rready_o (m_axi_rready_o)
+      .axi_rd_req_o   (axi_rd_req),
+      .axi_rd_rsp_i   (axi_rd_rsp),
+      .axi_wr_req_o   (axi_wr_req),
+      .axi_wr_rsp_i   (axi_wr_rsp)
   );
+
+  // Connect the AXI ports in the field order of the channel structs
+  assign {m_axi_awid_o, m_axi_awaddr_o, m_axi_awlen_o, m_axi_awsize_o, m_axi_awburst_o,
+          m_axi_awlock_o, m_axi_awcache_o, m_axi_awprot_o, m_axi_awqos_o} = axi_wr_req.aw;
+  assign {m_axi_wlast_o, m_axi_wstrb_o, m_axi_wdata_o} = axi_wr_req.w;
+  assign {m_axi_arid_o, m_axi_araddr_o, m_axi_arlen_o, m_axi_arsize_o, m_axi_arburst_o,
+          m_axi_arlock_o, m_axi_arcache_o, m_axi_arprot_o, m_axi_arqos_o} = axi_rd_req.ar;
+  assign axi_wr_rsp.b = {m_axi_bid_i, m_axi_bresp_i};
+  assign axi_rd_rsp.r = {m_axi_rid_i, m_axi_rresp_i, m_axi_rlast_i, m_axi_rdata_i};
+
+  // Connect the handshakes
+  assign m_axi_awvalid_o = axi_wr_req.aw_valid;
+  assign m_axi_wvalid_o = axi_wr_req.w_valid;
+  assign m_axi_bready_o = axi_wr_req.b_ready;
+  assign m_axi_arvalid_o = axi_rd_req.ar_valid;
+  assign m_axi_rready_o = axi_rd_req.r_ready;
+  assign axi_wr_rsp.aw_ready = m_axi_awready_i;
+  assign axi_wr_rsp.w_ready = m_axi_wready_i;
+  assign axi_wr_rsp.b_valid = m_axi_bvalid_i;
+  assign axi_rd_rsp.ar_ready = m_axi_arready_i;
+  assign axi_rd_rsp.r_valid = m_axi_rvalid_i;
 
   oyx_aug u_aug (
       .clk_i          (clk_i),
