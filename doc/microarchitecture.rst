@@ -466,7 +466,7 @@ layer 0 wait in a register for those of layer 1. Report items and one-layer
 items still take one cycle. The demapper then keeps up with one two-layer
 item every two cycles, which is half the rate that the equalizer reaches at
 N = 8. On a testbench built with DemapLayers = 1
-(make -C dv/tb build BUILD=$PWD/build/tb_demap1 VERILATOR="verilator -GDemapLayers=1"),
+(make -C dv/tb build BUILD=$PWD/build/tb_demap1 PARAMS=DemapLayers=1),
 the slot job of test perf_slot takes 318,235 cycles against the limit of
 184,000, so the reduced size serves layout only. At the top level you set it
 through the DemapLayers parameter of oyx_top, which reaches only oyx_demap.
@@ -585,9 +585,14 @@ before it has read its last filter row, so loading overlaps the previous
 pair. Pass 2 write-backs have priority over rows from aug on the single
 write port.
 
-Eight lanes each hold four 26 x 26 multipliers, split over two stages, and
-one lane cycle handles one row. The lane cycle takes its operands in the
-stage after the register file output is registered:
+Eight lanes each form one complex product per cycle, and one lane cycle
+handles one row. A lane takes its operands in the stage after the register
+file output is registered, and forms their 27-bit sums in the same stage.
+The product then takes three real multipliers of 26 x 27 bits, k1, k2 and
+k3 as in the equalizer, with the first operand of the table below as c + jd
+and the second as a + jb. Each multiply is split over two stages, and a last
+stage combines them. The result is the same integer as with four
+multipliers. The lane cycles are:
 
 .. list-table::
    :header-rows: 1
@@ -632,8 +637,10 @@ The Lanes parameter of oyx_qrd sets the number of lanes and the width of the
 register file, and its default of 8 is the product. A build with fewer lanes
 takes jobs with N up to Lanes only, and the columns without a lane read as
 zero. make pnr lays out oyx_qrd with Lanes = 2, which syn/config.mk sets for
-that unit. make -C dv/unit/qrd test LANES=4 runs the unit testbench on a
-four-lane build with N limited to 4.
+that unit. At the top level you set it through the QrdLanes parameter of
+oyx_top, which reaches only oyx_qrd. make -C dv/unit/qrd test LANES=4 runs
+the unit testbench on a four-lane build with N limited to 4, and make test
+runs it with LANES=2.
 
 An 8 x 8 pair takes 560 lane cycles: 400 pass rows, 144 filter rows and 16
 coefficient cycles. busy_o is high from the first pass of a task until its
@@ -880,7 +887,7 @@ results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
    * - Build
      - Setting
    * - Verilator harness
-     - make -C dv/tb build BUILD=$PWD/build/tb_eq1 VERILATOR="verilator -GEqLayersPerCycle=1"
+     - make -C dv/tb build BUILD=$PWD/build/tb_eq1 PARAMS=EqLayersPerCycle=1
    * - Synthesis of oyx_eq alone
      - SYNTH_UNIT=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make synth
    * - Layout of oyx_eq

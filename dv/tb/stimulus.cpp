@@ -576,7 +576,7 @@ void random_irc(JobSpec& spec, Rng& rng) {
   spec.occasion1_gain_db = rng.pick(gains);
 }
 
-void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t)>& visit) {
+void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t, int)>& visit) {
   const int occasions = spec.two_occ ? 2 : 1;
   const uint32_t h_bytes = static_cast<uint32_t>(spec.m * spec.n * 4);
   const uint32_t iq_bytes = static_cast<uint32_t>(kRePerPrb * iq_pitch(spec.m) * 4);
@@ -586,23 +586,23 @@ void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t
       const uint32_t h_addr =
           spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
       for (uint32_t offset = 0; offset < h_bytes; offset += 32) {
-        visit(0, h_addr + offset);
+        visit(0, h_addr + offset, prb);
       }
     }
     const uint32_t noise_addr = spec.noise_base + p * spec.noise_prb_stride;
     if (spec.irc) {
       for (uint32_t offset = 0; offset < static_cast<uint32_t>(covariance_bytes(spec.m));
            offset += 32) {
-        visit(0, noise_addr + offset);
+        visit(0, noise_addr + offset, prb);
       }
     } else {
-      visit(0, noise_addr);
+      visit(0, noise_addr, prb);
     }
     for (int sym = 0; sym < spec.s; ++sym) {
       const uint32_t iq_addr =
           spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
       for (uint32_t offset = 0; offset < iq_bytes; offset += 32) {
-        visit(1, iq_addr + offset);
+        visit(1, iq_addr + offset, prb);
       }
     }
   }

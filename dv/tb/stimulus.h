@@ -111,8 +111,8 @@ void random_shape(JobSpec& spec, Rng& rng, const std::vector<std::pair<int, int>
 // Make a job IRC with a random covariance of interference channels
 void random_irc(JobSpec& spec, Rng& rng);
 
-// Every beat a valid job may read, with the ARID of its stream
-void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t)>& visit);
+// Every beat a valid job may read, with the ARID of its stream and the PRB of its item
+void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t, int)>& visit);
 
 // What the estimator sent, for the decoder
 struct JobTruth {

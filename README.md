@@ -51,7 +51,7 @@ A bit-exact C++ model ships with it.
 - Pipelined for 384 MHz on ASAP7. The whole block meets the clock in
   synthesis, and every unit laid out so far meets it after routing. The
   equalizer and the demapper run without internal stalls, and the equalizer
-  forms each complex product with three real multipliers.
+  and the QR lanes form each complex product with three real multipliers.
 
 The ports, registers, memory layouts and records are specified in
 [doc/interface.rst](doc/interface.rst), and the units and the exact
@@ -101,7 +101,7 @@ The targets are:
 | accuracy | The model against floating point over 2,000 channels |
 | corners | Rank-deficient, zero and weak-layer channels against floating point |
 | ranges | Range of every internal quantity against its format |
-| test | Unit testbenches and every top-level test of dv/tb/tests.txt |
+| test | Unit testbenches and every top-level test of dv/tb/tests.txt, then the reduced layout sizes: dv/unit/qrd at two lanes, and the jobs with N up to 2 of dv/tb/tests_reduced.txt on a top level with two QR lanes, one equalizer layer per cycle and one demapper layer, with doubled watchdogs |
 | coverage | The top-level tests on a coverage build: lines, branches and the test plan's cover points |
 | formal | SymbiYosys proofs of the descriptor queue, bank ownership, job slots and AXI counters |
 | mutants | The mutant table, each fault applied to a copy and run against its test |
@@ -152,9 +152,13 @@ no negative setup or hold slack at WC and BC.
 Each unit synthesized alone at the product size (`SYNTH_UNIT=<unit> make
 synth`), standard cells and their area, macros, and the worst setup slack at
 WC before placement. Every unit meets the clock with the port budgets
-applied to its own ports. oyx_qrd was synthesized on the previous RTL of its
-files, which differs from the release only by the simulation assertions and
-the Lanes parameter at its default.
+applied to its own ports. oyx_qrd was synthesized after its lanes moved to
+three real multipliers per complex product, and its worst path is the lane
+accumulator. With four multipliers, the previous RTL of its files gave
+202,901 cells on 25,506 um2 and +219 ps in make synth. oyx_dma, oyx_eq,
+oyx_demap and oyx_pack were synthesized before their AXI channels, slot
+counters and item fields were moved into shared structs and a shared
+module, and were not synthesized again.
 
 | Unit | Cells | Cell area | Macros | Worst setup slack at WC |
 |---|---|---|---|---|
@@ -163,7 +167,7 @@ the Lanes parameter at its default.
 | oyx_dma | 15,251 | 2,096 um2 | 4 fakeregfile_64x64 (936 um2) | +1,403 ps |
 | oyx_aug | 39,496 | 4,811 um2 | 4 fakeregfile_64x64 (936 um2) | +573 ps |
 | oyx_rsqrt | 20,949 | 2,693 um2 | none | +816 ps |
-| oyx_qrd | 202,901 | 25,506 um2 | 6 fakeregfile_64x64 | +219 ps |
+| oyx_qrd | 175,979 | 22,236 um2 | 6 fakeregfile_64x64 (1,404 um2) | +220 ps |
 | oyx_filt | 29,529 | 4,017 um2 | 2 fakeregfile_64x64 (468 um2) | +910 ps |
 | oyx_fbuf | 4,791 | 818 um2 | 12 fakeregfile_32x46 (1,226 um2) | +1,689 ps |
 | oyx_eq | 114,412 | 14,876 um2 | 4 fakeregfile_128x64 (1,124 um2) | +658 ps |
@@ -175,7 +179,8 @@ on 65,261 um2 and 33 register file macros on 6,375 um2, 71,637 um2 in all.
 Its worst setup slack at WC before placement is +158 ps (a demapper product
 into its LLR window register), and no endpoint fails, so TNS is 0. The run
 took 65 minutes with a peak of 2.2 GB. It was made before the two small
-changes to oyx_regs that this release also carries, and was not repeated.
+changes to oyx_regs that this release also carries and before the QR lanes
+took three multipliers, and was not repeated.
 
 The synthesized netlist of the whole block leaves reset from unknown state
 with every control output known (make gl-reset, Icarus, 203 cycles). The
@@ -218,9 +223,10 @@ Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
 - make pnr does not pass, because four units are not routed. oyx_qrd at two
-  lanes (58,351 cells) and oyx_eq at one layer per cycle (66,296 cells) are
-  over the 40,000-cell limit of make pnr (`PNR_UNITS=<unit> make pnr` stops
-  after synthesis), because routing takes about 10 GB for 30,000 cells here.
+  lanes (58,351 cells, measured with four multipliers per lane product) and
+  oyx_eq at one layer per cycle (66,296 cells) are over the 40,000-cell limit
+  of make pnr (`PNR_UNITS=<unit> make pnr` stops after synthesis), because
+  routing takes about 10 GB for 30,000 cells here.
   About 37,000 cells of oyx_qrd sit outside its lanes, so even one lane stays
   over the limit. oyx_demap and oyx_aug were placed and given their clock
   trees, with no negative slack at WC after CTS (setup +383 and +320 ps, hold
@@ -241,22 +247,31 @@ reason.
   the smallest scaling shift at zero noise gives -14.5 dB on its layer (make
   corners, which fails if either gets 0.5 dB worse). MSE, SINR and gain stay
   right, so the LLRs of these layers are correctly scaled.
-- The reduced layout sizes (oyx_qrd Lanes, oyx_eq LayersPerCycle, oyx_demap
-  Layers) were checked by hand runs of the unit and top-level tests, not in
-  CI. They run the slot job in about 318,000 cycles, so err_slot_8x8_last_write
-  reaches its cycle watchdog on them, and they serve layout only.
+- make test runs the reduced layout sizes (oyx_top QrdLanes 2,
+  EqLayersPerCycle 1 and DemapLayers 1) only on the 8 tests of
+  dv/tb/tests_reduced.txt, whose jobs have N up to 2 because two QR lanes
+  take no more, and on dv/unit/qrd at two lanes. The slot job is not run on
+  them. With one equalizer or demapper layer it took about 318,000 cycles in
+  hand runs, over the 184,000 of the product, so these sizes serve layout
+  only.
 - The formal cover of a full 16-entry queue reservation is beyond the cover
   depth since pushes are copied over 8 cycles. Simulation reaches it
   (reg_overflow, limits_flush_soft_reset).
 - The 12 cover points listed as unreachable rest on bounds worked out from
   the specified arithmetic (one by an exhaustive check of RECIP), not on a
   proof. make coverage fails if one of them is ever hit.
-- The top-level read check accepts a read of any queued job's items, so it
-  cannot tell which job made a read, and for a killed job it does not check
-  that each byte is written only once. The model stand-in of the harness runs
-  one job at a time and cannot run the meet and kill tests.
-- No test aborts a job in the middle of a W burst. kill_queued_writes_abort
-  aborts with 8 write bursts outstanding.
+- Every top-level test gives each bus burst to the one job in flight whose
+  items hold it, and fails a read outside the job's own items, a write
+  outside its own LLR and SINR bytes, and a byte written twice by one job,
+  killed or not. Two jobs pushed from an unchanged window read the same
+  items, so their read bursts are counted as shared and are left out of the
+  rule for killed jobs (reg_window_keep, reg_push_back_to_back).
+  The model stand-in of the harness runs one job at a time and cannot run
+  the meet and kill tests.
+- ABORT and SOFT_RESET inside a W burst are tested on one job shape, 2x2
+  256-QAM with 5- and 7-beat bursts, after beats 1 to 5
+  (kill_in_write_burst_abort and kill_in_write_burst_soft_reset, four seeds
+  each).
 - Coverage is measured on the top-level tests only. The branches that are
   not hit (1.0%) belong to the one-layer settings of oyx_eq and oyx_demap,
   and one line is the default arm of a complete case in oyx_regs_desc.
