@@ -184,3 +184,72 @@ dv/tb/tests.txt, run by make test.
        filter row, weight and report.
      - corner_channels, sat_scaling_limits; make corners
        (single_unit_entry_noise0)
+
+Interference-rejection combining
+--------------------------------
+
+The IRC part of the plan was reviewed before its design by one reviewer who
+had no part in it, working ordinary operation, limits, errors, mode changes
+and the budgets across the whole block. Test names are as above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - IRC1
+     - An 8x8 two-occasion IRC job is aborted, or gets SLVERR, at PRB 40
+       with another IRC job behind it. The killed pairs that aug builds
+       without beats never took a W slot, yet their folds free one, so the
+       next job's PRBs are folded with a neighbour's W and complete OK with
+       wrong LLRs. If the fold skips them instead, slots leak and a factor
+       waits for ever. A kill between a covariance command and its H
+       commands leaves covariance beats that are read as the next job's H.
+     - High
+     - oyx_job assigns the W slot of each PRB (or none) in the pair command,
+       and the slot travels in the headers through aug, qrd and filt.
+       oyx_wht frees it exactly once, after the last fold of the PRB. A
+       PRB's covariance, H and pair commands are one unit whose kill state
+       is latched when the pair starts. Soft reset clears the staging and
+       its credits.
+     - err_irc_slot_cov_slverr, err_irc_slot_cov_decerr,
+       err_irc_slot_h_slverr, err_irc_slot_h_decerr, abort_irc_mid_job,
+       soft_reset_irc_mid_job, reset_irc_mid_job, mix_random_recovery_irc;
+       dv/unit/wht; dv/formal/job_wslot.sby
+   * - IRC2
+     - M = N = 3 with R = 2^20 [[1,2,0],[2,1,2],[0,2,1]] has a positive
+       diagonal but is indefinite. Pivot 1 is -3 2^20 and is floored,
+       L[2][1] becomes 2^21 and W spans 2^32, so the 24-bit words saturate
+       and the folded row exponents leave the equalizer's range.
+     - High
+     - A PRB with a pivot below minus the floor is whitened by its floored
+       diagonal alone and counted in IRC_DIAG_COUNT. Pivots negative only by
+       rounding are floored.
+     - corner_irc_indefinite, corner_irc_negative_diagonal,
+       corner_irc_rank_one, corner_irc_zero, corner_irc_identity_vs_mmse,
+       irc_record_counts; make corners; make ranges
+   * - IRC3
+     - An 8x8 task whose W H peaks at 2^12 gets a task shift of 3, so aug
+       sees 8 W H with noise c^2. The whitened SNR is 18 dB too high, MSE,
+       SINR and gain are wrong, and the filter is 8 times too small. The two
+       occasions of a PRB need different shifts.
+     - High
+     - Task t's noise word is 4^(k_t), an exact power of four within 32
+       bits, the fold adds k_t to the folded row exponents, and k_t is kept
+       per occasion beside W.
+     - make accuracy (IRC set, with occasion norms 10 to 30 dB apart in part
+       of the two-occasion PRBs); irc_shape_8x8, mix_irc_random
+   * - IRC4
+     - The slot budget closes only narrowly on latency. The covariance read,
+       a factor chain of 8 RSQRT round trips and the whitening must all
+       finish before the QR engine needs the pair, about two pairs ahead.
+       With the factor at the lowest priority the chain starves.
+     - Medium
+     - The MAC array gives priority to the fold, then the factor, then the
+       whitening, and oyx_wht factors the next PRBs while it whitens and
+       folds the current ones.
+     - perf_slot_irc
