@@ -286,8 +286,9 @@ entry negated, every diagonal entry negated or zero, and s2 I.
        least 85% of them, measured as in ``perf_slot``
    * - ``corner_irc_zero``, ``corner_irc_rank_one``,
        ``corner_irc_indefinite``, ``corner_irc_negative_diagonal``
-     - Jobs with the corner covariance, each followed by an ordinary IRC job
-       of its shape. The model's word 6 is checked against the kind (ZERO and
+     - For each shape, a job with the corner covariance over 1 to 3 PRBs and
+       one over 4 PRBs with two occasions, then an ordinary IRC job of the
+       shape. The model's word 6 is checked against the kind (ZERO and
        non-positive diagonals count in neither field)
    * - ``corner_irc_identity_vs_mmse``
      - An MMSE job with noise s2 and an IRC job with R = s2 I on the same H

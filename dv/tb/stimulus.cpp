@@ -393,8 +393,12 @@ JobTruth estimate_irc(Memory& memory, const JobSpec& spec, Rng& rng) {
 }  // namespace
 
 std::string JobSpec::describe() const {
+  static const char* const kinds[] = {"exact",       "estimated",  "zero",
+                                      "rank-one",    "indefinite", "negative-diagonal",
+                                      "non-positive", "identity",   "mixed"};
+  const std::string kind = irc ? fmt(" IRC %s", kinds[static_cast<int>(covariance)]) : "";
   return fmt("tag %u %dx%d qm %d S %d occ %d split %d prb %d+%d%s", tag, m, n, qm, s,
-             two_occ ? 2 : 1, split, prb_start, prb_count, irc ? " IRC" : "");
+             two_occ ? 2 : 1, split, prb_start, prb_count, kind.c_str());
 }
 
 int iq_pitch(int m) {

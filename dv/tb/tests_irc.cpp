@@ -273,6 +273,15 @@ void run_corner(Env& env, Covariance covariance, const std::vector<std::pair<int
     spec.diagonal_imag_junk = env.rng.chance(0.5);
     corners.push_back(push_job(env, spec));
 
+    // The same corner over four PRBs with two occasions
+    JobSpec longer = spec;
+    longer.s = static_cast<int>(env.rng.range(2, 14));
+    longer.two_occ = true;
+    longer.split = static_cast<int>(env.rng.range(1, longer.s - 1));
+    longer.prb_count = 4;
+    longer.prb_start = random_start(env, 4);
+    corners.push_back(push_job(env, longer));
+
     JobSpec normal = spec;
     normal.covariance = Covariance::kExact;
     normal.diagonal_imag_junk = false;
@@ -283,14 +292,15 @@ void run_corner(Env& env, Covariance covariance, const std::vector<std::pair<int
   for (const int job : corners) {
     expect_counts(env, job);
   }
-  env.wait_all(kTimeout * shapes.size() * 2, what);
+  env.wait_all(kTimeout * shapes.size() * 3, what);
   env.report_decode();
 }
 
 }  // namespace
 
 TB_TEST(corner_irc_zero, 4000000) {
-  run_corner(env, Covariance::kZero, {{1, 1}, {2, 2}, {4, 2}, {8, 8}, {5, 3}}, "zero covariance");
+  run_corner(env, Covariance::kZero, {{1, 1}, {2, 2}, {4, 2}, {8, 8}, {5, 3}, {7, 5}, {8, 3}},
+             "zero covariance");
 }
 
 TB_TEST(corner_irc_rank_one, 4000000) {
@@ -307,7 +317,7 @@ TB_TEST(corner_irc_indefinite, 4000000) {
 TB_TEST(corner_irc_negative_diagonal, 4000000) {
   run_corner(env, Covariance::kNegativeDiagonal, {{2, 2}, {3, 3}, {4, 2}, {8, 8}, {1, 1}},
              "one negative diagonal entry");
-  run_corner(env, Covariance::kNonPositiveDiagonal, {{2, 1}, {4, 4}, {8, 5}},
+  run_corner(env, Covariance::kNonPositiveDiagonal, {{2, 1}, {4, 4}, {8, 5}, {8, 8}},
              "no positive diagonal entry");
 }
 
