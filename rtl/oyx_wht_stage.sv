@@ -336,14 +336,15 @@ module oyx_wht_stage
     hread_pair = 1'b0;
     hread_ptr = ring_add(head_q, rd_off_q);
     unique case (state_q)
-      HEAD_FWD: hread = (rd_off_q < count_q) && (aug_credit_q != '0) && !(hread_q && !ret_fwd);
-      HEAD_PASS, HEAD_MAX: hread = (rd_off_q < h_beats);
+      HEAD_FWD:  hread = (rd_off_q < count_q) && (aug_credit_q != '0) && !(hread_q && !ret_fwd);
+      HEAD_PASS: hread = (got_q + rd_off_q < h_beats) && (rd_off_q < count_q);
+      HEAD_MAX:  hread = (rd_off_q < h_beats) && (rd_off_q < count_q);
       HEAD_ISSUE: begin
         hread = (rd_off_q != '1) && issue_room;
         hread_pair = 1'b1;
         hread_ptr = ring_add(head_q, CountW'(step_s_q >> 3));
       end
-      default: hread = 1'b0;
+      default:   hread = 1'b0;
     endcase
     if (fread_valid_i || clear_i) begin
       hread = 1'b0;
