@@ -44,15 +44,6 @@ module oyx_wht_factor_issue
 
   localparam int unsigned IdxW = DimW - 1;
   localparam int unsigned LEntries = MaxM * (MaxM - 1) / 2;
-  localparam int unsigned LIdxW = $clog2(LEntries);
-
-  // Entry (i, k) of the store, k < i
-  function automatic logic [LIdxW-1:0] l_index(logic [IdxW-1:0] i, logic [IdxW-1:0] k);
-    if (k >= i) begin
-      return '0;
-    end
-    return LIdxW'(((6'(i) * (6'(i) - 1'b1)) >> 1) + 6'(k));
-  endfunction
 
   // Half of a 25-bit operand for the 16-bit sample side
   function automatic logic signed [15:0] half(logic signed [CoefW-1:0] value, logic hi);
@@ -97,27 +88,56 @@ module oyx_wht_factor_issue
     end
   end
 
+  // Read ports. Sums over k read (row, even k), (row, odd k) and the same of the other row; the
+  // products of a column read one row per lane; the forward sums read any entry on port 0.
+  logic [MacLanes-1:0][IdxW-1:0] port_row;
+  logic [MacLanes-1:0][IdxW-1:0] port_col;
+  wx_t [MacLanes-1:0] port;
+
+  function automatic bit port_reads(int p, int i, int k);
+    return (p == 0) || ((k % 2) == (p % 2)) || ((i % MacLanes) == p);
+  endfunction
+
+  always_comb begin
+    for (int p = 0; p < MacLanes; p++) begin
+      port_row[p] = (p >= 2 && cross_i) ? col_i : row_i;
+      port_col[p] = {step_i[1:0], 1'(p % 2)};
+      if (product_i) begin
+        port_row[p] = {group_i, 2'(p)};
+        port_col[p] = col_i;
+      end else if (forward_i) begin
+        port_row[p] = col_i;
+        port_col[p] = step_i;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < MacLanes; p++) begin : gen_port
+    always_comb begin
+      port[p] = '0;
+      for (int i = 1; i < MaxM; i++) begin
+        for (int k = 0; k < i; k++) begin
+          if (port_reads(p, i, k) && (port_row[p] == IdxW'(i)) && (port_col[p] == IdxW'(k))) begin
+            port[p] = port[p] | l_q[i*(i-1)/2+k];
+          end
+        end
+      end
+    end
+  end
+
   // Issue fields
   always_comb begin
-    wx_t row_entry;
-    logic [DimW-1:0] k;
-    wx_t a;
-    wx_t b;
-    k = '0;
-    a = '0;
-    b = '0;
     req_o = '0;
     req_o.first = first_i;
     req_o.last = last_i;
     req_o.hi = hi_i;
     req_o.coef_src = COEF_IMM;
     req_o.waddr = {widx_i, step_i, group_i};
-    row_entry = l_q[l_index(col_i, step_i)];
     if (product_i) begin
       // Rows of column col_i times y
       req_o.lanes = lanes_i;
       for (int l = 0; l < MacLanes; l++) begin
-        req_o.sample[l] = half_cplx(l_q[l_index({group_i, 2'(l)}, col_i)], hi_i);
+        req_o.sample[l] = half_cplx(port[l], hi_i);
         req_o.coef_imm[l].re = CoefW'({1'b0, y_product_i});
       end
     end else if (forward_i) begin
@@ -125,7 +145,7 @@ module oyx_wht_factor_issue
       req_o.coef_src = COEF_LANES;
       for (int l = 0; l < MacLanes; l++) begin
         req_o.lanes[l]  = ({1'b0, group_i, 2'(l)} <= DimW'(step_i));
-        req_o.sample[l] = half_cplx(row_entry, hi_i);
+        req_o.sample[l] = half_cplx(port[0], hi_i);
       end
     end else if (inverse_i) begin
       // y times the rounded forward sums of row col_i
@@ -139,12 +159,9 @@ module oyx_wht_factor_issue
       // Sums over k in one issue per step: lanes 2p and 2p + 1 take the low and high halves
       // of k = 2 step + p, and the sums weight the odd lanes by 2^12
       for (int l = 0; l < MacLanes; l++) begin
-        k = {1'b0, step_i[1:0], 1'(l / 2)};
-        a = l_q[l_index(row_i, IdxW'(k))];
-        b = cross_i ? l_q[l_index(col_i, IdxW'(k))] : a;
-        req_o.lanes[l] = (k >= k_lo_i) && (k < k_hi_i);
-        req_o.sample[l] = half_cplx(a, 1'(l % 2));
-        req_o.coef_imm[l] = conj_coef(b);
+        req_o.lanes[l] = (DimW'(port_col[l/2]) >= k_lo_i) && (DimW'(port_col[l/2]) < k_hi_i);
+        req_o.sample[l] = half_cplx(port[l/2], 1'(l % 2));
+        req_o.coef_imm[l] = conj_coef(port[2+l/2]);
       end
     end
   end
