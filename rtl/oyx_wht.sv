@@ -57,7 +57,7 @@ module oyx_wht
   mac_req_t [      MacClients-1:0]                   mac_req;
   logic     [      MacClients-1:0]                   mac_req_ready;
   logic                                              mac_rsp_valid;
-  mac_rsp_t                                          mac_rsp;
+  mac_rsp_t [      MacClients-1:0]                   mac_rsp;
 
   // W store
   logic                                              w_re;
@@ -125,7 +125,7 @@ module oyx_wht
       .mac_req_o       (mac_req[ClientWhiten]),
       .mac_req_ready_i (mac_req_ready[ClientWhiten]),
       .mac_rsp_valid_i (mac_rsp_valid),
-      .mac_rsp_i       (mac_rsp),
+      .mac_rsp_i       (mac_rsp[ClientWhiten]),
       .idle_o          (stage_idle)
   );
 
@@ -150,7 +150,7 @@ module oyx_wht
       .mac_req_o      (mac_req[ClientFactor]),
       .mac_req_ready_i(mac_req_ready[ClientFactor]),
       .mac_rsp_valid_i(mac_rsp_valid),
-      .mac_rsp_i      (mac_rsp),
+      .mac_rsp_i      (mac_rsp[ClientFactor]),
       .w_we_o         (w_we),
       .w_wmask_o      (w_wmask),
       .w_waddr_o      (w_waddr),
@@ -184,7 +184,7 @@ module oyx_wht
       .mac_req_o         (mac_req[ClientFold]),
       .mac_req_ready_i   (mac_req_ready[ClientFold]),
       .mac_rsp_valid_i   (mac_rsp_valid),
-      .mac_rsp_i         (mac_rsp),
+      .mac_rsp_i         (mac_rsp[ClientFold]),
       .level_o           (fold_level),
       .idle_o            (fold_idle)
   );

@@ -20,9 +20,9 @@ module oyx_wht_mac
     output logic   [WAddrW-1:0] w_raddr_o,
     input  wword_t              w_rdata_i,
 
-    // Lane sums after the last issue of an operation
-    output logic     rsp_valid_o,
-    output mac_rsp_t rsp_o
+    // Lane sums after the last issue of an operation, one copy per client
+    output logic                      rsp_valid_o,
+    output mac_rsp_t [MacClients-1:0] rsp_o
 );
 
   localparam int unsigned ClientW = $clog2(MacClients);
@@ -190,10 +190,24 @@ module oyx_wht_mac
     term_q <= term_d;
   end
 
-  // Accumulate per client and lane
+  // Accumulate per client and lane. The upper half is added both with and
+  // without the carry of the lower half, so no carry crosses the whole width.
+  localparam int unsigned LoW = AccW / 2;
+  localparam int unsigned HiW = AccW - LoW;
+
   acc_t [MacClients-1:0][MacLanes-1:0] acc_q;
   logic rsp_valid_q;
   logic [ClientW-1:0] rsp_client_q;
+
+  function automatic logic [AccW-1:0] acc_add(logic [AccW-1:0] acc, logic [AccW-1:0] term);
+    logic [  LoW:0] lo;
+    logic [HiW-1:0] hi0;
+    logic [HiW-1:0] hi1;
+    lo  = (LoW + 1)'(acc[LoW-1:0]) + (LoW + 1)'(term[LoW-1:0]);
+    hi0 = acc[AccW-1:LoW] + term[AccW-1:LoW];
+    hi1 = acc[AccW-1:LoW] + term[AccW-1:LoW] + 1'b1;
+    return {lo[LoW] ? hi1 : hi0, lo[LoW-1:0]};
+  endfunction
 
   always_ff @(posedge clk_i) begin
     if (ctl_d_q.valid) begin
@@ -201,8 +215,8 @@ module oyx_wht_mac
         if (ctl_d_q.first) begin
           acc_q[ctl_d_q.client][l] <= term_q[l];
         end else begin
-          acc_q[ctl_d_q.client][l].re <= acc_q[ctl_d_q.client][l].re + term_q[l].re;
-          acc_q[ctl_d_q.client][l].im <= acc_q[ctl_d_q.client][l].im + term_q[l].im;
+          acc_q[ctl_d_q.client][l].re <= acc_add(acc_q[ctl_d_q.client][l].re, term_q[l].re);
+          acc_q[ctl_d_q.client][l].im <= acc_add(acc_q[ctl_d_q.client][l].im, term_q[l].im);
         end
       end
     end
@@ -218,9 +232,12 @@ module oyx_wht_mac
     end
   end
 
+  // Each client reads its own accumulators, so no select sits in its path
   assign rsp_valid_o = rsp_valid_q;
-  assign rsp_o.client = rsp_client_q;
-  assign rsp_o.lane_sums = acc_q[rsp_client_q];
+  for (genvar c = 0; c < MacClients; c++) begin : gen_rsp
+    assign rsp_o[c].client = rsp_client_q;
+    assign rsp_o[c].lane_sums = acc_q[c];
+  end
 
   logic unused;
   assign unused = ^{op_q, ctl_d_q};

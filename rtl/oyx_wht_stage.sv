@@ -108,6 +108,7 @@ module oyx_wht_stage
   logic     [CountW-1:0]            count_q;
   logic     [CountW-1:0]            free_beats;
   logic     [ Depth-1:0]            cov_first_q;
+  logic     [ Depth-1:0]            irc_q;
   logic                             prev_last_q;
 
   for (genvar b = 0; b < 2; b++) begin : gen_bank
@@ -134,17 +135,20 @@ module oyx_wht_stage
       count_q     <= '0;
       prev_last_q <= 1'b1;
       cov_first_q <= '0;
+      irc_q       <= '0;
     end else if (clear_i) begin
       wr_ptr_q    <= '0;
       head_q      <= '0;
       count_q     <= '0;
       prev_last_q <= 1'b1;
       cov_first_q <= '0;
+      irc_q       <= '0;
     end else begin
       if (dma_beat_valid_i) begin
         wr_ptr_q <= ring_add(wr_ptr_q, CountW'(1));
         prev_last_q <= dma_beat_i.last;
         cov_first_q[wr_ptr_q] <= dma_beat_i.is_cov && prev_last_q;
+        irc_q[wr_ptr_q] <= ctx_i[dma_beat_i.slot].irc;
       end
       head_q  <= ring_add(head_q, free_beats);
       count_q <= count_q + CountW'(dma_beat_valid_i) - free_beats;
@@ -219,6 +223,7 @@ module oyx_wht_stage
   logic        [  PtrW-1:0] hread_ptr;
   logic                     hread_q;
   logic                     hread_odd_q;
+  logic                     hread_irc_q;
   logic                     fread_q;
   logic                     fread_odd_q;
   rd_beat_t                 ret_lo;
@@ -271,11 +276,13 @@ module oyx_wht_stage
     if (!rst_ni) begin
       hread_q     <= 1'b0;
       hread_odd_q <= 1'b0;
+      hread_irc_q <= 1'b0;
       fread_q     <= 1'b0;
       fread_odd_q <= 1'b0;
     end else begin
       hread_q     <= hread && !fread_valid_i && !clear_i;
       hread_odd_q <= hread_ptr[0];
+      hread_irc_q <= irc_q[hread_ptr];
       fread_q     <= fread_valid_i;
       fread_odd_q <= fread_ptr_i[0];
     end
@@ -286,7 +293,7 @@ module oyx_wht_stage
   assign fread_data_o = bank_rdata[fread_odd_q];
 
   // Forward MMSE beats at full rate; a beat of an IRC job stops the stream
-  assign ret_fwd = hread_q && !ctx_i[ret_lo.slot].irc;
+  assign ret_fwd = hread_q && !hread_irc_q;
 
   // Whitening steps
   logic     [DimW-2:0] step_i_q;
@@ -389,6 +396,13 @@ module oyx_wht_stage
 
   assign zshift = (KW + 1)'(ZBias) - (KW + 1)'({1'b0, item_factor.e}) - (KW + 1)'(kt_q);
 
+  // Hold the rounding shift in a register, because it is steady through an item
+  logic signed [KW:0] zshift_q;
+
+  always_ff @(posedge clk_i) begin
+    zshift_q <= zshift;
+  end
+
   // Samples of a step from the two beats read
   always_comb begin
     logic [15:0][31:0] window;
@@ -448,8 +462,8 @@ module oyx_wht_stage
 
   always_ff @(posedge clk_i) begin
     for (int l = 0; l < MacLanes; l++) begin
-      wh_sum_q[l].re <= round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift);
-      wh_sum_q[l].im <= round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift);
+      wh_sum_q[l].re <= round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift_q);
+      wh_sum_q[l].im <= round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift_q);
     end
   end
 
