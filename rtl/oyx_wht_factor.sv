@@ -55,7 +55,8 @@ module oyx_wht_factor
   localparam int unsigned FloorW = 26;
   localparam int unsigned RowSumW = 28;
   localparam int unsigned LenW = 6;
-  localparam logic [4:0] ProductShift = 5'd21;
+  // Roundings drop 12 bits and then this many more: 9 for rnd(x, 22), 11 - u for rnd(x, 24 - u)
+  localparam logic [3:0] ProductShift = 4'd9;
 
   typedef enum logic [3:0] {
     F_IDLE,
@@ -293,11 +294,11 @@ module oyx_wht_factor
       .sums_valid_i      (sums_valid),
       .sums_exact_i      (sums_exact),
       .sums_i            (sums_dummy ? '0 : mac_rsp_i.lane_sums),
-      .lane_shift_i      (forward ? 5'(5'd23 - 5'(u_w)) : ProductShift),
+      .lane_shift_i      (forward ? 4'd11 - u_w : ProductShift),
       .lane_invert_i     (inverse),
       .lane_word_o       (lane_word),
       .exact_valid_o     (exact_valid),
-      .exact_shift_i     (5'(5'd23 - 5'(u_cur_q))),
+      .exact_shift_i     (4'd11 - u_cur_q),
       .exact_word_o      (exact_word),
       .partial_load_i    (partial_load),
       .pivot_load_i      (pivot_load),

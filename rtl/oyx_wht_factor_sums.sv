@@ -24,13 +24,13 @@ module oyx_wht_factor_sums
     input acc_t [MacLanes-1:0] sums_i,
 
     // Lane products rounded to W words
-    input  logic [         4:0] lane_shift_i,
+    input  logic [         3:0] lane_shift_i,
     input  logic                lane_invert_i,
     output wx_t  [MacLanes-1:0] lane_word_o,
 
     // Exact sums two cycles after their lanes
     output logic       exact_valid_o,
-    input  logic [4:0] exact_shift_i,
+    input  logic [3:0] exact_shift_i,
     output wx_t        exact_word_o,
     input  logic       partial_load_i,
     input  logic       pivot_load_i,
@@ -58,6 +58,9 @@ module oyx_wht_factor_sums
   localparam int unsigned PivotW = 46;
   localparam int unsigned RowSumW = 28;
   localparam int unsigned LenW = 6;
+  localparam int unsigned KeptW = ExactW - HalfShift;
+  localparam logic signed [WxW-1:0] WxMax = WxW'((1 << (WxW - 1)) - 1);
+  localparam logic signed [WxW-1:0] WxMin = WxW'(1 << (WxW - 1));
 
   // Largest scaled entry kept exactly; past it every result it reaches saturates
   localparam logic signed [ScaledW-1:0] ScaledMax = (ScaledW'(1) <<< 53) - 1;
@@ -79,29 +82,36 @@ module oyx_wht_factor_sums
     end
   endfunction
 
-  // sat_24(rnd(value, shift + 1)): drop shift bits, then round the last one away
-  function automatic logic signed [WxW-1:0] round_sat(logic signed [AccW-1:0] value,
-                                                      logic [4:0] shift);
-    logic signed [AccW-1:0] kept;
-    kept = value >>> shift;
-    if (kept > AccW'((1 << WxW) - 2)) begin
-      return WxW'((1 << (WxW - 1)) - 1);
+  // sat_24(rnd(value, 13 + extra)): drop 12 + extra bits, then round the last one away. The
+  // kept value rounds into range when its bits above bit 24 copy bit 24; otherwise, and for
+  // 2^24 - 1, it saturates.
+  function automatic logic signed [WxW-1:0] round_sat(logic signed [KeptW-1:0] value,
+                                                      logic [3:0] extra);
+    logic signed [KeptW-1:0] kept;
+    logic signed [WxW+1:0] rounded;
+    logic [KeptW-WxW-1:0] top;
+    kept = value >>> extra;
+    top = kept[KeptW-1:WxW];
+    rounded = $signed({kept[WxW], kept[WxW:0]}) + 1'b1;
+    rounded = rounded >>> 1;
+    if (top != {(KeptW - WxW) {kept[WxW]}}) begin
+      return kept[KeptW-1] ? WxMin : WxMax;
     end
-    if (kept < -AccW'((1 << WxW) + 1)) begin
-      return WxW'(1 << (WxW - 1));
+    if (rounded[WxW-1]) begin
+      return (rounded[WxW+1]) ? WxW'(rounded) : WxMax;
     end
-    return WxW'((kept + 1'b1) >>> 1);
+    return WxW'(rounded);
   endfunction
 
-  // Entry times 2^(2e), clamped where the clamp cannot change a saturated result
+  // Entry times 2^(2e) for e of 7 to 22, clamped where the clamp cannot change a saturated
+  // result
   function automatic exact_t scale_entry(logic signed [31:0] value, logic [EW-1:0] e);
     logic signed [ScaledW-1:0] wide;
-    wide = ScaledW'(value) <<< (2 * e);
-    if (wide > ScaledMax) begin
-      wide = ScaledMax;
-    end
-    if (wide < ScaledMin) begin
-      wide = ScaledMin;
+    logic [3:0] rest;
+    rest = 4'(e - EW'(7));
+    wide = (ScaledW'(value) <<< 14) <<< {rest, 1'b0};
+    if (wide[ScaledW-1:53] != {(ScaledW - 53) {wide[53]}}) begin
+      return wide[ScaledW-1] ? ExactW'(ScaledMin) : ExactW'(ScaledMax);
     end
     return ExactW'(wide);
   endfunction
@@ -187,18 +197,20 @@ module oyx_wht_factor_sums
     end
   end
 
-  assign exact_word_o.re = round_sat(AccW'(exact_re_q), exact_shift_i);
-  assign exact_word_o.im = round_sat(AccW'(exact_im_q), exact_shift_i);
+  assign exact_word_o.re = round_sat(exact_re_q[ExactW-1:HalfShift], exact_shift_i);
+  assign exact_word_o.im = round_sat(exact_im_q[ExactW-1:HalfShift], exact_shift_i);
 
   // Lane roundings; -rnd(v, s) is rnd(~v, s), so T needs no negation
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
-      logic signed [AccW-1:0] re;
-      logic signed [AccW-1:0] im;
-      re = lane_invert_i ? ~sums_i[l].re : sums_i[l].re;
-      im = lane_invert_i ? ~sums_i[l].im : sums_i[l].im;
-      lane_word_o[l].re = round_sat(re, lane_shift_i);
-      lane_word_o[l].im = round_sat(im, lane_shift_i);
+      lane_word_o[l].re = round_sat(
+        (lane_invert_i ? ~sums_i[l].re[ExactW-1:HalfShift] : sums_i[l].re[ExactW-1:HalfShift]),
+        lane_shift_i
+      );
+      lane_word_o[l].im = round_sat(
+        (lane_invert_i ? ~sums_i[l].im[ExactW-1:HalfShift] : sums_i[l].im[ExactW-1:HalfShift]),
+        lane_shift_i
+      );
     end
   end
 
@@ -290,7 +302,22 @@ module oyx_wht_factor_sums
     end
   end
 
-  `OYX_ASSERT_NEVER(SumsWithoutAddend, sums_valid_i && sums_exact_i && $isunknown(addend_re_q))
+  logic unused;
+
+  assign unused = ^exact_im_q[HalfShift-1:0];
+
+  // Lane sums stay below 2^51, which the 56-bit exact sums and the roundings rely on
+  logic sums_in_range;
+
+  always_comb begin
+    sums_in_range = 1'b1;
+    for (int l = 0; l < MacLanes; l++) begin
+      sums_in_range &= (sums_i[l].re[AccW-1:50] == {(AccW - 50) {sums_i[l].re[50]}});
+      sums_in_range &= (sums_i[l].im[AccW-1:50] == {(AccW - 50) {sums_i[l].im[50]}});
+    end
+  end
+
+  `OYX_ASSERT(SumsInRange, sums_valid_i |-> sums_in_range)
   `OYX_ASSERT(PivotInRange, pivot_valid_o |-> (pivot_f_o >= RsqW'(1 << 22)))
 
 endmodule
