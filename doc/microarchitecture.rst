@@ -676,6 +676,143 @@ of task and layer. The bank is taken on bank_ready_o when the first layer of
 a pair is ready, and bank_done_o pulses one cycle after the last write of the
 pair. The next pair takes its bank only after that pulse.
 
+Whitening unit
+~~~~~~~~~~~~~~
+
+oyx_wht stands between the DMA and aug on the H stream and between filt and
+the filter store on the row stream. It passes MMSE beats and rows through
+unchanged. For an IRC job it factors each PRB's covariance, whitens the H
+items of the PRB's tasks, and folds W into their filter rows. Three
+submodules do the work and share one MAC array: the staging ring with its
+head unit (oyx_wht_stage), the factor (oyx_wht_factor) and the fold
+(oyx_wht_fold).
+
+Staging and credits. The input staging is a ring of 36 beats
+(WhtStageBeats) in two banks of 18, even and odd beats apart, so that two
+neighbouring beats are read in one cycle. Every beat from the DMA has a
+credit reserved, and the credits of the beats freed in a cycle are returned
+on dma_credit_o one cycle later, so the DMA's R channel never waits. Beats
+leave for aug only against aug's own credits, which the head unit counts from
+HnStageBeats (36) and takes before it reads a beat. An MMSE beat is read at
+the head and forwarded in the next cycle, one beat per cycle. The first beat
+of every covariance item is marked in the ring. The factor finds the next
+item ahead of the head and reads its entries in place, and the item's beats
+are freed when the factor has finished, after any H beats ahead of it.
+
+Head unit. For each IRC H item the head reads the task's beats once to find
+hmax and k_t, then takes ceil(M N / 8) + 1 aug credits at once and issues the
+whitening. An issue forms four entries of one row i of H~ (one group of four
+columns) and adds the term of one row m <= i: the four samples H[m][n] come
+from the two neighbouring beats that hold them, and the coefficient
+Wx[i][m] is read from the W store and broadcast to the four lanes. An 8 x 8
+task takes 72 issues. The sums are rounded by 34 - e - k_t, packed into beats
+in element order with the last flag of the H item, and followed by the noise
+beat. An H item whose PRB is killed, has no W slot or is ZERO passes through
+unchanged, followed by a killed noise beat or, for ZERO, a zero noise word.
+The first H item of a W slot is occasion 0 and the second occasion 1, and
+k_t of each is kept beside W for the fold.
+
+MAC array. oyx_wht_mac has four lanes. A lane forms the complex product of a
+16-bit complex sample and a 25-bit complex coefficient with three real
+multipliers (c (a + b), a (d - c) and b (c + d)) and accumulates it at 58
+bits, in one accumulator per client and lane. The factor multiplies two
+24-bit words in two issues, one on each 12-bit half of the sample, and the
+upper half is shifted by 12 bits before it is added. The pipeline is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - Grant by fixed priority (fold, factor, whiten) and W store read
+   * - 1
+     - Coefficient select (immediate, W word per lane or one W part broadcast), operand sums
+   * - 2
+     - Three real products per lane
+   * - 3
+     - Real and imaginary parts, half shift
+   * - 4
+     - Accumulate, the upper half chosen by the carry of the lower half
+   * - 5
+     - Lane sums to the client of the operation (MacLatency)
+
+The fold is granted in every cycle it asks, so its sums arrive exactly
+MacLatency cycles after each issue. The array is sized by the MAC cycles of
+an 8 x 8 PRB with two occasions, which must fit the 585 cycles that the
+equalizer takes for the PRB. The fold needs 16 rows of 12 issues (192), the
+whitening 2 x 72 (144), and the factor about 140, counted on the MAC grants
+of the unit testbench (dv/unit/wht) run with 8 x 8 jobs only, so four lanes
+are busy about 80% of the PRB. Three lanes would need 15 issues per row and
+108 per task, 456 in all before the factor, which leaves too little margin.
+
+W store. The W words of eight slots (NumWSlots) are kept in a
+128 x 192 register file behind oyx_ram_1r1w, one word per slot, row and
+group of four columns, written by the factor and read by the MAC array.
+The factor outcome of each slot (mode, e, wa, M) and the two task shifts are
+kept in flops. A slot becomes ready when its factor finishes and is freed
+when the w_last row of its PRB is written.
+
+Fold and bank_done. Rows from filt enter a 16-row FIFO (one pair at 8 x 8)
+and are taken one at a time. A folded row issues group 0 (columns 0 to 3,
+rows j from 0 to M - 1) and then group 1 (columns 4 to 7, rows j from 4), so
+an 8 x 8 row takes 12 issues: the coefficient lanes are W word (j, group)
+and the sample is G[j] in every lane. The next row starts in the cycle after
+the last issue. The sums of each group are kept with the OR of their
+magnitudes, which gives bitlen(mx) one cycle after the last group, and two
+entries a cycle are then rounded into the write register while the next row
+issues. A new row waits only when its sums would arrive before the rounding
+of the previous row has read them, which costs one cycle between 1 x 1 rows
+and up to four cycles after a change to a smaller M. A row that is not folded
+(MMSE, killed or ZERO) waits until the rows ahead of it are written and is
+then written unchanged, so rows leave in the order they came. The W slot is
+freed in the cycle of the w_last row's write. filt's bank_done marks the
+number of rows received up to it, and bank_done_o is raised one cycle after
+that many rows have been written.
+
+The row period depends on M alone. The cycles below were measured in
+runs of the unit testbench, between rows that were waiting in the FIFO.
+
+.. list-table::
+   :header-rows: 1
+
+   * - M
+     - Issues per row
+     - Cycles per row
+   * - 8
+     - 12
+     - 12
+   * - 7
+     - 10
+     - 10
+   * - 6
+     - 8
+     - 8
+   * - 5
+     - 6
+     - 6
+   * - 2 to 4
+     - M
+     - M
+   * - 1
+     - 1
+     - 2
+
+IRC slot budget. In the IRC slot job the equalizer still needs 585 cycles per
+PRB, and oyx_wht must deliver the whitened pair and fold the filter rows within
+that pace. The fold of a pair is one burst of about 200 cycles at the end of
+the pair's QR work, and the fold releases bank_done 25 cycles after filt's own
+(both taken from a run of test perf_slot_irc with the unit's events printed).
+The factor of one 8 x 8 PRB takes 300 to 430 cycles from its start to its
+last W word, and it starts only when the PRB's covariance is in the staging.
+A whitened task takes about 120 cycles when the fold is idle, and up to 470
+when it meets the fold burst of the pair before it. The slot job (make test,
+test perf_slot_irc) takes 201,896 cycles against 184,000, with the QR engine
+busy 93.3% and the equalizer 77.9%, so the IRC slot target is not met. With a
+staging ring of 64 beats instead of 36 the same run took 196,997 cycles. The
+rest of the gap comes from the factor latency and from whitening that meets
+the fold burst, and closing it is open work.
+
 DMA
 ~~~
 
