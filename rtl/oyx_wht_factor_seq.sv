@@ -181,7 +181,6 @@ module oyx_wht_factor_seq
   // Operations in flight; the delay line matches the MAC latency
   tag_t push_tag;
   tag_t dl_q[1:MacLatency];
-  tag_t r1_tag_q;
   tag_t r2_tag_q;
   tag_t rsp_tag;
   logic l_write;
@@ -196,7 +195,7 @@ module oyx_wht_factor_seq
   assign p_write = exact_valid_i && (r2_tag_q.kind == OP_P);
 
   always_comb begin
-    inflight_o = op_busy_q || r1_tag_q.valid || r2_tag_q.valid || (t_open_q != '0);
+    inflight_o = op_busy_q || r2_tag_q.valid || (t_open_q != '0);
     for (int s = 1; s <= MacLatency; s++) begin
       inflight_o = inflight_o || dl_q[s].valid;
     end
@@ -413,13 +412,11 @@ module oyx_wht_factor_seq
       for (int s = 1; s <= MacLatency; s++) begin
         dl_q[s] <= '0;
       end
-      r1_tag_q <= '0;
       r2_tag_q <= '0;
     end else if (clear_i) begin
       for (int s = 1; s <= MacLatency; s++) begin
         dl_q[s] <= '0;
       end
-      r1_tag_q <= '0;
       r2_tag_q <= '0;
     end else begin
       dl_q[1] <= short_push ? '0 : push_tag;
@@ -429,8 +426,7 @@ module oyx_wht_factor_seq
       if (short_push) begin
         dl_q[MacLatency-2] <= push_tag;
       end
-      r1_tag_q <= is_exact(rsp_tag.kind) ? rsp_tag : '0;
-      r2_tag_q <= r1_tag_q;
+      r2_tag_q <= is_exact(rsp_tag.kind) ? rsp_tag : '0;
     end
   end
 
@@ -628,7 +624,7 @@ module oyx_wht_factor_seq
 
   logic unused;
 
-  assign unused = ^{r1_tag_q, r2_tag_q, read_tag, addend_tag, addend_entry, next_row};
+  assign unused = ^{r2_tag_q, read_tag, addend_tag, addend_entry, next_row};
 
   `OYX_ASSERT(MacIssueHeld,
               (mac_req_valid_o && !mac_req_ready_i && !clear_i) |=> (mac_req_valid_o && $stable

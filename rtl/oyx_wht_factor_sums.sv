@@ -28,7 +28,7 @@ module oyx_wht_factor_sums
     input  logic                lane_invert_i,
     output wx_t  [MacLanes-1:0] lane_word_o,
 
-    // Exact sums two cycles after their lanes
+    // Exact sums one cycle after their lanes
     output logic       exact_valid_o,
     input  logic [3:0] exact_shift_i,
     output wx_t        exact_word_o,
@@ -150,47 +150,32 @@ module oyx_wht_factor_sums
     end
   end
 
-  // Compress and add the low half
-  carry_save_t cs_re;
-  carry_save_t cs_im;
-  logic [ChunkW:0] low_re;
-  logic [ChunkW:0] low_im;
+  // Compress, then add in two halves; the upper half is formed with and without the carry
+  // of the lower one, so no carry crosses the whole width
+  function automatic exact_t add_halves(carry_save_t cs);
+    logic [  ChunkW:0] low;
+    logic [ChunkW-1:0] high;
+    low = (ChunkW + 1)'(cs.value[ChunkW-1:0]) + (ChunkW + 1)'(cs.carry[ChunkW-1:0]);
+    high = low[ChunkW] ? cs.value[ExactW-1:ChunkW] + cs.carry[ExactW-1:ChunkW] + 1'b1 :
+        cs.value[ExactW-1:ChunkW] + cs.carry[ExactW-1:ChunkW];
+    return {high, low[ChunkW-1:0]};
+  endfunction
 
-  assign cs_re  = reduce(addend_re_q, sums_i, 1'b0);
-  assign cs_im  = reduce(addend_im_q, sums_i, 1'b1);
-  assign low_re = (ChunkW + 1)'(cs_re.value[ChunkW-1:0]) + (ChunkW + 1)'(cs_re.carry[ChunkW-1:0]);
-  assign low_im = (ChunkW + 1)'(cs_im.value[ChunkW-1:0]) + (ChunkW + 1)'(cs_im.carry[ChunkW-1:0]);
-
-  logic                half_valid_q;
-  logic   [  ChunkW:0] low_re_q;
-  logic   [  ChunkW:0] low_im_q;
-  logic   [ChunkW-1:0] high_re_q    [2];
-  logic   [ChunkW-1:0] high_im_q    [2];
-  exact_t              exact_re_q;
-  exact_t              exact_im_q;
+  exact_t exact_re_q;
+  exact_t exact_im_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      half_valid_q  <= 1'b0;
       exact_valid_o <= 1'b0;
     end else begin
-      half_valid_q  <= sums_valid_i && sums_exact_i && !clear_i;
-      exact_valid_o <= half_valid_q && !clear_i;
+      exact_valid_o <= sums_valid_i && sums_exact_i && !clear_i;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (sums_valid_i && sums_exact_i) begin
-      low_re_q     <= low_re;
-      low_im_q     <= low_im;
-      high_re_q[0] <= cs_re.value[ExactW-1:ChunkW];
-      high_re_q[1] <= cs_re.carry[ExactW-1:ChunkW];
-      high_im_q[0] <= cs_im.value[ExactW-1:ChunkW];
-      high_im_q[1] <= cs_im.carry[ExactW-1:ChunkW];
-    end
-    if (half_valid_q) begin
-      exact_re_q <= {high_re_q[0] + high_re_q[1] + ChunkW'(low_re_q[ChunkW]), low_re_q[ChunkW-1:0]};
-      exact_im_q <= {high_im_q[0] + high_im_q[1] + ChunkW'(low_im_q[ChunkW]), low_im_q[ChunkW-1:0]};
+      exact_re_q <= add_halves(reduce(addend_re_q, sums_i, 1'b0));
+      exact_im_q <= add_halves(reduce(addend_im_q, sums_i, 1'b1));
     end
     if (exact_valid_o && partial_load_i) begin
       partial_q <= exact_re_q;
