@@ -52,12 +52,15 @@ IrcCounts model_counts(const Job& job) {
 }
 
 // Check the model's record word 6 against what the covariance of each PRB implies.
-// Exact and estimated covariances may floor a pivot or not, so they only widen the range.
+// Exact and estimated covariances may floor a pivot or not, so they only widen the
+// range. A rank-one R floors a pivot, but from M = 3 the rounding residual that a
+// floored pivot amplifies can also make a later pivot fall below minus the floor, which
+// whitens that PRB by the diagonal.
 void expect_counts(Env& env, int index) {
   const Job& job = env.jobs[index];
   const int m = job.spec.m;
   int diagonal = 0;
-  int floored_low = 0;
+  int rank_one = 0;
   int floored_high = 0;
   for (const Covariance kind : job.truth.covariance) {
     switch (kind) {
@@ -66,7 +69,7 @@ void expect_counts(Env& env, int index) {
         diagonal += m >= 2 ? 1 : 0;
         break;
       case Covariance::kRankOne:
-        floored_low += m >= 2 ? 1 : 0;
+        rank_one += m >= 2 ? 1 : 0;
         floored_high += 1;
         break;
       case Covariance::kExact:
@@ -78,12 +81,16 @@ void expect_counts(Env& env, int index) {
     }
   }
   const IrcCounts counts = model_counts(job);
-  if (counts.diagonal != diagonal || counts.floored < floored_low ||
-      counts.floored > floored_high) {
-    env.log.error(fmt("the model counts %d diagonal and %d floored PRBs in %s, expected %d and "
-                      "%d to %d",
+  const int rank_one_diagonal = counts.diagonal - diagonal;
+  const bool fits = rank_one_diagonal >= 0 && (m >= 3 || rank_one_diagonal == 0) &&
+                    counts.floored + rank_one_diagonal >= rank_one &&
+                    counts.floored <= floored_high;
+  if (!fits) {
+    env.log.error(fmt("the model counts %d diagonal and %d floored PRBs in %s, expected %d "
+                      "diagonal (more only for rank-one PRBs from M = 3), %d rank-one PRBs "
+                      "floored or diagonal, and at most %d floored",
                       counts.diagonal, counts.floored, job.spec.describe().c_str(), diagonal,
-                      floored_low, floored_high));
+                      rank_one, floored_high));
   } else {
     env.log.info(fmt("model record word 6 of %s: %d floored, %d diagonal",
                      job.spec.describe().c_str(), counts.floored, counts.diagonal));
