@@ -281,8 +281,7 @@ entry negated, every diagonal entry negated or zero, and s2 I.
        M = 3, in IRC_DIAG_COUNT, and the block's word 6 must match the
        model's. A rank-one R can go to the diagonal rule because the rounding
        residual behind a floored pivot is scaled up by its large inverse root
-       and can take a later pivot below minus the floor (in the model, about
-       0.7% of exact rank-one R at M of 3 to 8)
+       and can take a later pivot below minus the floor
    * - ``perf_slot_irc``
      - The IRC slot job (273 PRBs, 8x8, 256-QAM, 12 symbols, two occasions,
        estimated covariances) under the acceptance profile: at most 184,000
