@@ -89,13 +89,14 @@ module oyx_wht_factor_issue
   end
 
   // Read ports. Sums over k read (row, even k), (row, odd k) and the same of the other row; the
-  // products of a column read one row per lane; the forward sums read any entry on port 0.
+  // products of a column read one row per lane. The forward sums read their entry on port 2 or
+  // 3 by the parity of k; the other port gives zero or the same entry, so the two are ORed.
   logic [MacLanes-1:0][IdxW-1:0] port_row;
   logic [MacLanes-1:0][IdxW-1:0] port_col;
   wx_t [MacLanes-1:0] port;
 
   function automatic bit port_reads(int p, int i, int k);
-    return (p == 0) || ((k % 2) == (p % 2)) || ((i % MacLanes) == p);
+    return ((k % 2) == (p % 2)) || ((i % MacLanes) == p);
   endfunction
 
   always_comb begin
@@ -145,7 +146,7 @@ module oyx_wht_factor_issue
       req_o.coef_src = COEF_LANES;
       for (int l = 0; l < MacLanes; l++) begin
         req_o.lanes[l]  = ({1'b0, group_i, 2'(l)} <= DimW'(step_i));
-        req_o.sample[l] = half_cplx(port[0], hi_i);
+        req_o.sample[l] = half_cplx(port[2] | port[3], hi_i);
       end
     end else if (inverse_i) begin
       // y times the rounded forward sums of row col_i
