@@ -807,11 +807,11 @@ The factor of one 8 x 8 PRB takes 300 to 430 cycles from its start to its
 last W word, and it starts only when the PRB's covariance is in the staging.
 A whitened task takes about 120 cycles when the fold is idle, and up to 470
 when it meets the fold burst of the pair before it. The slot job (make test,
-test perf_slot_irc) takes 201,896 cycles against 184,000, with the QR engine
-busy 93.3% and the equalizer 77.9%, so the IRC slot target is not met. With a
-staging ring of 64 beats instead of 36 the same run took 196,997 cycles. The
-rest of the gap comes from the factor latency and from whitening that meets
-the fold burst, and closing it is open work.
+test perf_slot_irc) takes 195,221 cycles against 184,000, with the QR engine
+busy 95.2% and the equalizer 80.5%, so the IRC slot target is not met. The
+gap comes from the time between a pair's covariance command and its last
+whitened beat, factor and whitening included, which the two pairs that
+oyx_job issues ahead of the QR engine do not cover.
 
 DMA
 ~~~
