@@ -317,6 +317,12 @@ entry negated, every diagonal entry negated or zero, and s2 I.
        two-occasion IRC job with a second IRC job started behind it. An IRC
        and an MMSE job queued behind the kill (or run after it) are
        bit-exact
+   * - ``abort_irc_cov_window``
+     - ABORT placed on each cycle from 12 cycles before the covariance
+       request of PRB 40 of an 8x8 IRC job to 3 cycles after the request of
+       its first H item, each in a replay of one probe run, with a second IRC
+       job started behind it. Both end ABORTED, and an IRC and an MMSE job
+       after them are bit-exact
    * - ``mix_random_recovery_irc``
      - ``mix_random_recovery`` with about 60% of its jobs IRC, whose read
        errors can fall on any beat of a covariance item
@@ -330,8 +336,9 @@ The design review rows of the IRC plan are covered as follows.
    * - Row
      - Tests
    * - IRC1
-     - ``abort_irc_mid_job``, ``soft_reset_irc_mid_job``,
-       ``reset_irc_mid_job``, the four ``err_irc_slot_*`` tests and
+     - ``abort_irc_mid_job``, ``abort_irc_cov_window``,
+       ``soft_reset_irc_mid_job``, ``reset_irc_mid_job``, the four
+       ``err_irc_slot_*`` tests and
        ``mix_random_recovery_irc``
    * - IRC2
      - ``corner_irc_indefinite``, ``corner_irc_negative_diagonal``,

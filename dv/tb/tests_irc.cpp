@@ -784,3 +784,86 @@ TB_TEST(reset_irc_mid_job, 8000000) {
 }
 
 }  // namespace tb
+
+// ABORT on each cycle from the covariance request of a PRB to the requests of its H
+
+namespace tb {
+
+TB_TEST(abort_irc_cov_window, 20000000) {
+  constexpr int kMarkPrb = 40;
+  struct Outcome {
+    uint64_t cov_edge = 0;
+    uint64_t h_edge = 0;
+  };
+  // abort_at < 0 runs the probe, which lets both jobs complete
+  auto scenario = [](int64_t abort_at, Outcome& out) {
+    return [abort_at, &out](Env& run) {
+      run.write(kRegCtrl, kCtrlEnable);
+      JobSpec victim = irc_shape(8, 8, 8, 12, 0, 48, 6);
+      victim.covariance = Covariance::kEstimated;
+      place(victim, run.next_window(), run.rng);
+      const int first = run.add_job(victim);
+      const JobSpec placed = run.jobs[first].spec;
+      JobSpec next = irc_shape(4, 4, 4, 6, 100, 6, 3);
+      random_irc(next, run.rng);
+      const int second = add_placed(run, next);
+
+      // Note the requests of the covariance and the first H item of the marked PRB
+      const uint32_t cov = placed.noise_base + kMarkPrb * placed.noise_prb_stride;
+      const uint32_t h = placed.h_base + kMarkPrb * placed.h_prb_stride;
+      auto seen = std::make_shared<Outcome>();
+      run.axi.on_read_request = [seen, cov, h](uint8_t id, uint32_t addr, int len, uint64_t cycle) {
+        const uint32_t bytes = static_cast<uint32_t>(len + 1) * kBeatBytes;
+        if (id == kArIdHn && seen->cov_edge == 0 && cov - addr < bytes) {
+          seen->cov_edge = cycle;
+        }
+        if (id == kArIdHn && seen->h_edge == 0 && h - addr < bytes) {
+          seen->h_edge = cycle;
+        }
+      };
+      run.push(first);
+      run.push(second);
+      if (abort_at < 0) {
+        run.wait_all(kTimeout * 2, "both IRC jobs");
+      } else {
+        write_at(run, static_cast<uint64_t>(abort_at), kRegCtrl, kCtrlEnable | kCtrlAbort);
+        run.expect_killed(first, oyx::kStatusAborted);
+        run.expect_killed(second, oyx::kStatusAborted);
+        run.wait_all(kTimeout * 2, "aborted IRC jobs");
+      }
+      out = *seen;
+      run.axi.on_read_request = nullptr;
+
+      // Jobs after the abort must be bit-exact
+      JobSpec irc = irc_shape(8, 8, 6, 12, 38, 4, 6);
+      random_irc(irc, run.rng);
+      run_job_list(run, {irc, job_shape(8, 3, 4, 12, 40, 3, 5)}, "jobs after the abort");
+    };
+  };
+
+  Outcome probe;
+  if (!replay(env, "probe without ABORT", scenario(-1, probe))) {
+    return;
+  }
+  env.log.info(fmt("PRB %d: covariance requested at cycle %llu, first H at cycle %llu", kMarkPrb,
+                   static_cast<unsigned long long>(probe.cov_edge),
+                   static_cast<unsigned long long>(probe.h_edge)));
+  if (probe.cov_edge == 0 || probe.h_edge <= probe.cov_edge) {
+    env.log.error("the probe did not see the covariance request ahead of the H request");
+    return;
+  }
+
+  // Place the ABORT from 12 cycles before the covariance request, while its command is
+  // inside the block, to just after the H request
+  const uint64_t span = 12 + std::min<uint64_t>(probe.h_edge - probe.cov_edge + 3, 16);
+  for (uint64_t offset = 0; offset <= span; ++offset) {
+    Outcome out;
+    const uint64_t at = probe.cov_edge - 12 + offset;
+    replay(env, fmt("ABORT at cycle %llu, %lld cycles from the covariance request",
+                    static_cast<unsigned long long>(at),
+                    static_cast<long long>(at) - static_cast<long long>(probe.cov_edge)),
+           scenario(static_cast<int64_t>(at), out));
+  }
+}
+
+}  // namespace tb
