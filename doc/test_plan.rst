@@ -328,8 +328,11 @@ entry negated, every diagonal entry negated or zero, and s2 I.
    * - ``irc_record_counts``
      - Jobs whose PRBs draw every covariance kind. The model must count every
        indefinite and negative-diagonal PRB (M of 2 or more) in
-       IRC_DIAG_COUNT and every rank-one PRB in IRC_FLOORED_COUNT, and the
-       block's word 6 must match the model's
+       IRC_DIAG_COUNT and every rank-one PRB in IRC_FLOORED_COUNT or, from
+       M = 3, in IRC_DIAG_COUNT, and the block's word 6 must match the
+       model's. A rank-one R can go to the diagonal rule because the rounding
+       residual behind a floored pivot is scaled up by its large inverse root
+       and can take a later pivot below minus the floor
    * - ``perf_slot_irc``
      - The IRC slot job (273 PRBs, 8x8, 256-QAM, 12 symbols, two occasions,
        estimated covariances) under the acceptance profile: at most 184,000
@@ -337,8 +340,9 @@ entry negated, every diagonal entry negated or zero, and s2 I.
        least 85% of them, measured as in ``perf_slot``
    * - ``corner_irc_zero``, ``corner_irc_rank_one``,
        ``corner_irc_indefinite``, ``corner_irc_negative_diagonal``
-     - Jobs with the corner covariance, each followed by an ordinary IRC job
-       of its shape. The model's word 6 is checked against the kind (ZERO and
+     - For each shape, a job with the corner covariance over 1 to 3 PRBs and
+       one over 4 PRBs with two occasions, then an ordinary IRC job of the
+       shape. The model's word 6 is checked against the kind (ZERO and
        non-positive diagonals count in neither field)
    * - ``corner_irc_identity_vs_mmse``
      - An MMSE job with noise s2 and an IRC job with R = s2 I on the same H
@@ -364,6 +368,12 @@ entry negated, every diagonal entry negated or zero, and s2 I.
        two-occasion IRC job with a second IRC job started behind it. An IRC
        and an MMSE job queued behind the kill (or run after it) are
        bit-exact
+   * - ``abort_irc_cov_window``
+     - ABORT placed on each cycle from 12 cycles before the covariance
+       request of PRB 40 of an 8x8 IRC job to 3 cycles after the request of
+       its first H item, each in a replay of one probe run, with a second IRC
+       job started behind it. Both end ABORTED, and an IRC and an MMSE job
+       after them are bit-exact
    * - ``mix_random_recovery_irc``
      - ``mix_random_recovery`` with about 60% of its jobs IRC, whose read
        errors can fall on any beat of a covariance item
@@ -377,8 +387,9 @@ The design review rows of the IRC plan are covered as follows.
    * - Row
      - Tests
    * - IRC1
-     - ``abort_irc_mid_job``, ``soft_reset_irc_mid_job``,
-       ``reset_irc_mid_job``, the four ``err_irc_slot_*`` tests and
+     - ``abort_irc_mid_job``, ``abort_irc_cov_window``,
+       ``soft_reset_irc_mid_job``, ``reset_irc_mid_job``, the four
+       ``err_irc_slot_*`` tests and
        ``mix_random_recovery_irc``
    * - IRC2
      - ``corner_irc_indefinite``, ``corner_irc_negative_diagonal``,

@@ -52,12 +52,15 @@ IrcCounts model_counts(const Job& job) {
 }
 
 // Check the model's record word 6 against what the covariance of each PRB implies.
-// Exact and estimated covariances may floor a pivot or not, so they only widen the range.
+// Exact and estimated covariances may floor a pivot or not, so they only widen the
+// range. A rank-one R floors a pivot, but from M = 3 the rounding residual that a
+// floored pivot amplifies can also make a later pivot fall below minus the floor, which
+// whitens that PRB by the diagonal.
 void expect_counts(Env& env, int index) {
   const Job& job = env.jobs[index];
   const int m = job.spec.m;
   int diagonal = 0;
-  int floored_low = 0;
+  int rank_one = 0;
   int floored_high = 0;
   for (const Covariance kind : job.truth.covariance) {
     switch (kind) {
@@ -66,7 +69,7 @@ void expect_counts(Env& env, int index) {
         diagonal += m >= 2 ? 1 : 0;
         break;
       case Covariance::kRankOne:
-        floored_low += m >= 2 ? 1 : 0;
+        rank_one += m >= 2 ? 1 : 0;
         floored_high += 1;
         break;
       case Covariance::kExact:
@@ -78,12 +81,16 @@ void expect_counts(Env& env, int index) {
     }
   }
   const IrcCounts counts = model_counts(job);
-  if (counts.diagonal != diagonal || counts.floored < floored_low ||
-      counts.floored > floored_high) {
-    env.log.error(fmt("the model counts %d diagonal and %d floored PRBs in %s, expected %d and "
-                      "%d to %d",
+  const int rank_one_diagonal = counts.diagonal - diagonal;
+  const bool fits = rank_one_diagonal >= 0 && (m >= 3 || rank_one_diagonal == 0) &&
+                    counts.floored + rank_one_diagonal >= rank_one &&
+                    counts.floored <= floored_high;
+  if (!fits) {
+    env.log.error(fmt("the model counts %d diagonal and %d floored PRBs in %s, expected %d "
+                      "diagonal (more only for rank-one PRBs from M = 3), %d rank-one PRBs "
+                      "floored or diagonal, and at most %d floored",
                       counts.diagonal, counts.floored, job.spec.describe().c_str(), diagonal,
-                      floored_low, floored_high));
+                      rank_one, floored_high));
   } else {
     env.log.info(fmt("model record word 6 of %s: %d floored, %d diagonal",
                      job.spec.describe().c_str(), counts.floored, counts.diagonal));
@@ -273,6 +280,15 @@ void run_corner(Env& env, Covariance covariance, const std::vector<std::pair<int
     spec.diagonal_imag_junk = env.rng.chance(0.5);
     corners.push_back(push_job(env, spec));
 
+    // The same corner over four PRBs with two occasions
+    JobSpec longer = spec;
+    longer.s = static_cast<int>(env.rng.range(2, 14));
+    longer.two_occ = true;
+    longer.split = static_cast<int>(env.rng.range(1, longer.s - 1));
+    longer.prb_count = 4;
+    longer.prb_start = random_start(env, 4);
+    corners.push_back(push_job(env, longer));
+
     JobSpec normal = spec;
     normal.covariance = Covariance::kExact;
     normal.diagonal_imag_junk = false;
@@ -283,14 +299,15 @@ void run_corner(Env& env, Covariance covariance, const std::vector<std::pair<int
   for (const int job : corners) {
     expect_counts(env, job);
   }
-  env.wait_all(kTimeout * shapes.size() * 2, what);
+  env.wait_all(kTimeout * shapes.size() * 3, what);
   env.report_decode();
 }
 
 }  // namespace
 
 TB_TEST(corner_irc_zero, 4000000) {
-  run_corner(env, Covariance::kZero, {{1, 1}, {2, 2}, {4, 2}, {8, 8}, {5, 3}}, "zero covariance");
+  run_corner(env, Covariance::kZero, {{1, 1}, {2, 2}, {4, 2}, {8, 8}, {5, 3}, {7, 5}, {8, 3}},
+             "zero covariance");
 }
 
 TB_TEST(corner_irc_rank_one, 4000000) {
@@ -307,7 +324,7 @@ TB_TEST(corner_irc_indefinite, 4000000) {
 TB_TEST(corner_irc_negative_diagonal, 4000000) {
   run_corner(env, Covariance::kNegativeDiagonal, {{2, 2}, {3, 3}, {4, 2}, {8, 8}, {1, 1}},
              "one negative diagonal entry");
-  run_corner(env, Covariance::kNonPositiveDiagonal, {{2, 1}, {4, 4}, {8, 5}},
+  run_corner(env, Covariance::kNonPositiveDiagonal, {{2, 1}, {4, 4}, {8, 5}, {8, 8}},
              "no positive diagonal entry");
 }
 
@@ -764,6 +781,89 @@ TB_TEST(reset_irc_mid_job, 8000000) {
   JobSpec irc = irc_shape(8, 8, 8, 12, 14, 4, 6);
   random_irc(irc, env.rng);
   run_job_list(env, {irc, job_shape(8, 4, 6, 12, 20, 3, 5)}, "jobs after reset");
+}
+
+}  // namespace tb
+
+// ABORT on each cycle from the covariance request of a PRB to the requests of its H
+
+namespace tb {
+
+TB_TEST(abort_irc_cov_window, 20000000) {
+  constexpr int kMarkPrb = 40;
+  struct Outcome {
+    uint64_t cov_edge = 0;
+    uint64_t h_edge = 0;
+  };
+  // abort_at < 0 runs the probe, which lets both jobs complete
+  auto scenario = [](int64_t abort_at, Outcome& out) {
+    return [abort_at, &out](Env& run) {
+      run.write(kRegCtrl, kCtrlEnable);
+      JobSpec victim = irc_shape(8, 8, 8, 12, 0, 48, 6);
+      victim.covariance = Covariance::kEstimated;
+      place(victim, run.next_window(), run.rng);
+      const int first = run.add_job(victim);
+      const JobSpec placed = run.jobs[first].spec;
+      JobSpec next = irc_shape(4, 4, 4, 6, 100, 6, 3);
+      random_irc(next, run.rng);
+      const int second = add_placed(run, next);
+
+      // Note the requests of the covariance and the first H item of the marked PRB
+      const uint32_t cov = placed.noise_base + kMarkPrb * placed.noise_prb_stride;
+      const uint32_t h = placed.h_base + kMarkPrb * placed.h_prb_stride;
+      auto seen = std::make_shared<Outcome>();
+      run.axi.on_read_request = [seen, cov, h](uint8_t id, uint32_t addr, int len, uint64_t cycle) {
+        const uint32_t bytes = static_cast<uint32_t>(len + 1) * kBeatBytes;
+        if (id == kArIdHn && seen->cov_edge == 0 && cov - addr < bytes) {
+          seen->cov_edge = cycle;
+        }
+        if (id == kArIdHn && seen->h_edge == 0 && h - addr < bytes) {
+          seen->h_edge = cycle;
+        }
+      };
+      run.push(first);
+      run.push(second);
+      if (abort_at < 0) {
+        run.wait_all(kTimeout * 2, "both IRC jobs");
+      } else {
+        write_at(run, static_cast<uint64_t>(abort_at), kRegCtrl, kCtrlEnable | kCtrlAbort);
+        run.expect_killed(first, oyx::kStatusAborted);
+        run.expect_killed(second, oyx::kStatusAborted);
+        run.wait_all(kTimeout * 2, "aborted IRC jobs");
+      }
+      out = *seen;
+      run.axi.on_read_request = nullptr;
+
+      // Jobs after the abort must be bit-exact
+      JobSpec irc = irc_shape(8, 8, 6, 12, 38, 4, 6);
+      random_irc(irc, run.rng);
+      run_job_list(run, {irc, job_shape(8, 3, 4, 12, 40, 3, 5)}, "jobs after the abort");
+    };
+  };
+
+  Outcome probe;
+  if (!replay(env, "probe without ABORT", scenario(-1, probe))) {
+    return;
+  }
+  env.log.info(fmt("PRB %d: covariance requested at cycle %llu, first H at cycle %llu", kMarkPrb,
+                   static_cast<unsigned long long>(probe.cov_edge),
+                   static_cast<unsigned long long>(probe.h_edge)));
+  if (probe.cov_edge == 0 || probe.h_edge <= probe.cov_edge) {
+    env.log.error("the probe did not see the covariance request ahead of the H request");
+    return;
+  }
+
+  // Place the ABORT from 12 cycles before the covariance request, while its command is
+  // inside the block, to just after the H request
+  const uint64_t span = 12 + std::min<uint64_t>(probe.h_edge - probe.cov_edge + 3, 16);
+  for (uint64_t offset = 0; offset <= span; ++offset) {
+    Outcome out;
+    const uint64_t at = probe.cov_edge - 12 + offset;
+    replay(env, fmt("ABORT at cycle %llu, %lld cycles from the covariance request",
+                    static_cast<unsigned long long>(at),
+                    static_cast<long long>(at) - static_cast<long long>(probe.cov_edge)),
+           scenario(static_cast<int64_t>(at), out));
+  }
 }
 
 }  // namespace tb
