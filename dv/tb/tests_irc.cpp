@@ -415,6 +415,11 @@ TB_TEST(b2b_irc_one_prb_layer_change, 4000000) {
 
 namespace {
 
+oyx::Cplx sample_at(Env& env, uint32_t addr) {
+  const uint32_t word = env.memory.read32(addr);
+  return oyx::Cplx{static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16)};
+}
+
 // Equalized symbols of every RE of a job, layer by layer, through the model
 std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
   const JobSpec& spec = env.jobs[index].spec;
@@ -431,8 +436,7 @@ std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
       oyx::Mat h(spec.m, std::vector<oyx::Cplx>(spec.n));
       for (int row = 0; row < spec.m; ++row) {
         for (int col = 0; col < spec.n; ++col) {
-          const uint32_t word = env.memory.read32(h_addr + static_cast<uint32_t>(row * spec.n + col) * 4);
-          h[row][col] = oyx::Cplx{static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16)};
+          h[row][col] = sample_at(env, h_addr + static_cast<uint32_t>(row * spec.n + col) * 4);
         }
       }
       channels.push_back(h);
@@ -464,8 +468,7 @@ std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
       for (int re = 0; re < kRePerPrb; ++re) {
         std::vector<oyx::Cplx> y(spec.m);
         for (int row = 0; row < spec.m; ++row) {
-          const uint32_t word = env.memory.read32(iq_addr + static_cast<uint32_t>(re * pitch + row) * 4);
-          y[row] = oyx::Cplx{static_cast<int16_t>(word & 0xFFFF), static_cast<int16_t>(word >> 16)};
+          y[row] = sample_at(env, iq_addr + static_cast<uint32_t>(re * pitch + row) * 4);
         }
         for (int layer = 0; layer < spec.n; ++layer) {
           symbols.push_back(oyx::equalize(spec.m, layers[layer], y));
