@@ -19,7 +19,6 @@ module oyx_wht_factor_issue
     input  logic                    group_i,
     input  logic     [    DimW-2:0] step_i,
     input  logic                    hi_i,
-    input  logic                    paired_i,
     input  logic                    first_i,
     input  logic                    last_i,
     input  logic     [MacLanes-1:0] lanes_i,
@@ -168,7 +167,6 @@ module oyx_wht_factor_issue
   end
 
   `OYX_ASSERT_AT(OneKind, clk_i, rst_ni, $onehot0({product_i, forward_i, inverse_i}))
-  `OYX_ASSERT_NEVER(PairedHalf, paired_i && hi_i)
   `OYX_ASSERT_NEVER(WriteAboveDiagonal, sum_we_i && (sum_col_i >= sum_row_i))
 
 endmodule

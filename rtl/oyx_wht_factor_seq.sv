@@ -443,7 +443,6 @@ module oyx_wht_factor_seq
       .group_i     (op_group_q),
       .step_i      (op_step_q),
       .hi_i        (op_hi_q),
-      .paired_i    (op_paired),
       .first_i     (!op_hi_q && (op_step_q == op_step_first_q)),
       .last_i      (issue_last),
       .lanes_i     (op_lanes_q),
@@ -634,5 +633,7 @@ module oyx_wht_factor_seq
               columns_i |-> (w_all_done_q || DimW'(wrow_q) <= DimW'(col_i) + 1'b1))
   `OYX_ASSERT_NEVER(OpenCountWraps,
                     (p_open_q == '1) || (s_open_q == '1) || (t_open_q == '1) || (rest_open_q == '1))
+
+  `OYX_ASSERT_NEVER(PairedHalf, op_busy_q && op_paired && op_hi_q)
 
 endmodule
