@@ -357,8 +357,8 @@ answered with its record. Two command generators follow the started jobs in
 order: the pair side issues the H and noise commands of each task and one
 pair command to aug, and the IQ side issues one command per PRB and symbol.
 Both step their addresses by the descriptor's strides. The pair side stays at
-most two pairs ahead of the bank grants of the QR engine. The IQ side is held
-back only by the IQ buffer credits in the DMA.
+most two pairs ahead of the bank grants of the QR engine, and three in an IRC
+job. The IQ side is held back only by the IQ buffer credits in the DMA.
 
 A kill latches the first cause of the slot. The pair side then issues
 pairs, with their reads marked killed, until it has covered every PRB whose
@@ -803,15 +803,15 @@ PRB, and oyx_wht must deliver the whitened pair and fold the filter rows within
 that pace. The fold of a pair is one burst of about 200 cycles at the end of
 the pair's QR work, and the fold releases bank_done 25 cycles after filt's own
 (both taken from a run of test perf_slot_irc with the unit's events printed).
-The factor of one 8 x 8 PRB takes 300 to 430 cycles from its start to its
-last W word, and it starts only when the PRB's covariance is in the staging.
-A whitened task takes about 120 cycles when the fold is idle, and up to 470
-when it meets the fold burst of the pair before it. The slot job (make test,
-test perf_slot_irc) takes 195,221 cycles against 184,000, with the QR engine
-busy 95.2% and the equalizer 80.5%, so the IRC slot target is not met. The
-gap comes from the time between a pair's covariance command and its last
-whitened beat, factor and whitening included, which the two pairs that
-oyx_job issues ahead of the QR engine do not cover.
+The factor of one 8 x 8 PRB takes 289 cycles from its start to its last W
+word on an idle MAC array (171 issues), and about 350 in the slot job, and it
+starts only when the PRB's covariance is in the staging. A whitened task takes
+about 120 cycles when the fold is idle, and up to 470 when it meets the fold
+burst of the pair before it. Covariance read, factor and whitening together
+take longer than two pairs of the equalizer, so oyx_job issues the commands
+of an IRC job three pairs ahead of the QR engine instead of two. With two
+pairs ahead the slot job took 195,221 cycles. With three it takes the figure
+given in the README (make test, test perf_slot_irc).
 
 DMA
 ~~~

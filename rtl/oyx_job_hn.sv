@@ -43,7 +43,10 @@ module oyx_job_hn
     output logic             wslot_idle_o
 );
 
+  // An IRC pair goes one pair further ahead, because its covariance read, factor and
+  // whitening take longer than the two pairs of an MMSE job cover
   localparam int unsigned MaxAhead = 2;
+  localparam int unsigned MaxAheadIrc = 3;
   localparam int unsigned AheadW = 2;
   localparam int unsigned ProductW = 2 * DimW;
 
@@ -176,7 +179,8 @@ module oyx_job_hn
   assign w_need_two = !two_occ_q && two_tasks;
   assign w_enough = w_need_two ? w_two_free : w_one_free;
 
-  assign start_pair = (state_q == HN_START) && (ahead_q < AheadW'(MaxAhead))
+  assign start_pair = (state_q == HN_START)
+      && (ahead_q < (irc_q ? AheadW'(MaxAheadIrc) : AheadW'(MaxAhead)))
       && (!w_need || w_enough);
 
   oyx_job_wslot u_wslot (
@@ -322,7 +326,7 @@ module oyx_job_hn
   assign idle_o = (state_q == HN_IDLE) && (ahead_q == '0);
 
   `OYX_ASSERT(state_legal_a, state_q inside {HN_IDLE, HN_PREROLL, HN_START, HN_CMD, HN_PAIR})
-  `OYX_ASSERT(ahead_in_range_a, ahead_q <= AheadW'(MaxAhead))
+  `OYX_ASSERT(ahead_in_range_a, ahead_q <= AheadW'(MaxAheadIrc))
   `OYX_ASSERT_NEVER(grant_without_pair_a, qr_grant_i && (ahead_q == '0))
   `OYX_ASSERT_STABLE(hn_cmd_stable_a, hn_cmd_valid_o, hn_cmd_ready_i, hn_cmd_o)
   `OYX_ASSERT_STABLE(pair_stable_a, pair_valid_o, pair_ready_i, pair_o)
