@@ -288,6 +288,12 @@ the PRB exponent e and the PRB mode, one of ZERO, CHOLESKY and DIAGONAL.
 5. wa = bitlen(wsum), where wsum is the maximum over i of the sum over j <= i
    of abs(Re Wx[i][j]) + abs(Im Wx[i][j]).
 
+An exactly rank-one R (one interferer and no noise) can reach the diagonal
+rule from M = 3. After its first pivot every pivot is floored, and the
+rounding residue of the entries below a floored pivot is scaled by 1/sqrt(Fl),
+so a later pivot can fall below -Fl. Such a PRB is whitened by its diagonal
+and counted in IRC_DIAG_COUNT, like any indefinite R.
+
 L and Wx are the Cholesky factor and its inverse in units of 2^(-e) and
 2^(e-34) of the IQ scale. For a positive semi-definite R, abs(L[i][j]) is at
 most sqrt(Rd[i]) 2^e < 2^23, so only an indefinite or nearly singular R can
