@@ -440,7 +440,6 @@ module oyx_wht_stage
   // Pack whitened entries into beats in element order
   logic [PosW-1:0] pos_q;
   cplx16_t [7:0] pack_q;
-  logic [DimW-2:0] res_i_q;
   logic res_c_q;
   logic wh_rsp;
   logic pack_emit;
@@ -599,7 +598,6 @@ module oyx_wht_stage
       step_m_q     <= '0;
       step_s_q     <= '0;
       res_count_q  <= '0;
-      res_i_q      <= '0;
       res_c_q      <= 1'b0;
       pos_q        <= '0;
     end else if (clear_i) begin
@@ -619,7 +617,6 @@ module oyx_wht_stage
       step_m_q     <= '0;
       step_s_q     <= '0;
       res_count_q  <= '0;
-      res_i_q      <= '0;
       res_c_q      <= 1'b0;
       pos_q        <= '0;
     end else begin
@@ -685,7 +682,6 @@ module oyx_wht_stage
             step_s_q    <= '0;
             res_count_q <= '0;
             res_c_q     <= 1'b0;
-            res_i_q     <= '0;
             pos_q       <= '0;
           end
         end
@@ -715,7 +711,6 @@ module oyx_wht_stage
               res_c_q <= 1'b1;
             end else begin
               res_c_q <= 1'b0;
-              res_i_q <= res_i_q + 1'b1;
             end
             if (res_count_q + 1'b1 == res_total) begin
               state_q <= (ElemW'(pos_d) == mn && pos_d[2:0] != '0) ? HEAD_FLUSH : HEAD_NOISE;
@@ -759,7 +754,7 @@ module oyx_wht_stage
       (op_level == '0);
 
   logic unused;
-  assign unused = ^{op_ready, res_i_q, fread_q, item_q, ret_hi, item_ctx};
+  assign unused = ^{op_ready, fread_q, item_q, ret_hi, item_ctx};
 
   // Credits taken from aug for beats not yet sent
   logic [AugW:0] aug_reserved_q;
