@@ -28,6 +28,7 @@ int main(int argc, char** argv) {
   std::string test_name;
   std::string value;
   EnvOptions options;
+  uint64_t cycle_limit = 0;
   bool list = false;
   for (int arg = 1; arg < argc; ++arg) {
     if (plusarg(argv[arg], "+test=", &value)) {
@@ -46,6 +47,8 @@ int main(int argc, char** argv) {
         std::printf("FAIL +cycle_scale=%s must be a whole number from 1\n", value.c_str());
         return 2;
       }
+    } else if (plusarg(argv[arg], "+cycle_limit=", &value)) {
+      cycle_limit = std::strtoull(value.c_str(), nullptr, 0);
     } else if (std::strcmp(argv[arg], "+strict_levels") == 0) {
       options.strict_levels = true;
     } else if (std::strcmp(argv[arg], "+list") == 0) {
@@ -70,7 +73,11 @@ int main(int argc, char** argv) {
     return 2;
   }
   options.test_name = test_name;
-  options.cycle_limit = test->cycle_limit * options.cycle_scale;
+  // A tighter watchdog from the test list catches a hang sooner
+  if (cycle_limit == 0 || cycle_limit > test->cycle_limit) {
+    cycle_limit = test->cycle_limit;
+  }
+  options.cycle_limit = cycle_limit * options.cycle_scale;
   options.dut.seed = options.seed;
 
   Env env(options);
