@@ -339,9 +339,8 @@ module oyx_wht_stage
 
   // Read requests of the head
   always_comb begin
-    hread = 1'b0;
     hread_pair = 1'b0;
-    hread_ptr = ring_add(head_q, rd_off_q);
+    hread_ptr  = ring_add(head_q, rd_off_q);
     unique case (state_q)
       HEAD_FWD:  hread = (rd_off_q < count_q) && (aug_credit_q != '0) && !(hread_q && !ret_fwd);
       HEAD_PASS: hread = (got_q + rd_off_q < h_beats) && (rd_off_q < count_q);
