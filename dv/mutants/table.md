@@ -43,10 +43,9 @@ module equal to the original on every run instead.
 | 30 | rtl/oyx_aug.sv | 212 | control | `assign norm_fetch_valid = (norm_fetch_ptr_q != alloc_ptr_q);` | `assign norm_fetch_valid = (norm_fetch_ptr_q == alloc_ptr_q);` | tb/mix_shapes | |
 | 31 | rtl/oyx_qrd_chain.sv | 242 | data | `.a_i  ($signed({1'b0, rsp_y_q})),` | `.a_i  ($signed({1'b1, rsp_y_q})),` | unit/qrd | |
 | 33 | rtl/oyx_wht_fold.sv | 567 | control | `if (done_release ? !done_valid_q[1] : !done_valid_q[0]) begin` | `if (done_release ? done_valid_q[1] : !done_valid_q[0]) begin` | tb/irc_shape_8x8 | Unreachable. The mutant only moves a bank done of filt that arrives in the cycle that releases the previous one, and filt cannot signal another done before oyx_job has received the held one from oyx_wht and granted a new bank, so the second entry of the done queue is never used (one done at a time is what the job_banks proof shows). Removing that entry from oyx_wht would remove this row. |
-| 35 | rtl/oyx_wht_stage.sv | 570 | control | `if (state_q == HEAD_NOISE) begin` | `if (state_q != HEAD_NOISE) begin` | tb/irc_shape_4x4 | |
+| 35 | rtl/oyx_wht_stage.sv | 569 | control | `if (state_q == HEAD_NOISE) begin` | `if (state_q != HEAD_NOISE) begin` | tb/irc_shape_4x4 | |
 | 37 | rtl/oyx_wht_mac.sv | 50 | data | `grant[c] = 1'b1;` | `grant[c] = 1'b0;` | tb/irc_shape_4x4 | |
-| 39 | rtl/oyx_wht_stage.sv | 342 | data | `hread = 1'b0;` | `hread = 1'b1;` | tb/irc_shape_4x4 | equivalent, every branch of the case statement below the default assigns hread again |
 | 40 | rtl/oyx_wht_fold.sv | 149 | control | `wr_ptr_q <= wr_ptr_q + RowPtrW'(filt_wr_valid_i);` | `wr_ptr_q <= wr_ptr_q - RowPtrW'(filt_wr_valid_i);` | tb/irc_shape_4x4 | |
-| 41 | rtl/oyx_wht_stage.sv | 566 | control | `if (state_q == HEAD_FLUSH) begin` | `if (state_q != HEAD_FLUSH) begin` | tb/irc_shape_4x4 | |
+| 41 | rtl/oyx_wht_stage.sv | 565 | control | `if (state_q == HEAD_FLUSH) begin` | `if (state_q != HEAD_FLUSH) begin` | tb/irc_shape_4x4 | |
 | 44 | rtl/oyx_wht_factor_seq.sv | 589 | control | `if (l_write && rsp_tag.crit) begin` | `if (l_write \|\| rsp_tag.crit) begin` | tb/irc_shape_4x4 | |
 | 45 | rtl/oyx_wht_factor_seq.sv | 361 | data | `op_step_q <= op_step_q + 1'b1;` | `op_step_q <= op_step_q + 1'b0;` | tb/irc_shape_4x4 | |
