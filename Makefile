@@ -10,7 +10,7 @@ LINT_WAIVERS := rtl/oyx_lint.vlt
 FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 # Unit testbenches, each in dv/unit/<name> with its own Makefile and a test target
-UNIT_TBS := dma qrd
+UNIT_TBS := dma qrd wht
 
 # Top-level tests, one per line of dv/tb/tests.txt, run through dv/tb/Makefile
 TOP_TESTS := dv/tb/tests.txt
