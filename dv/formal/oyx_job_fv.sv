@@ -262,13 +262,19 @@ module oyx_job_fv
       if (dut.u_hn.state_q >= HnCmd) begin
         assert (!(dut.u_hn.w_q[0].valid && dut.u_hn.pair_killed_q));
       end
+
+      // Pairs ahead of the QR engine are those waiting for a bank plus the one being issued,
+      // so the count never wraps
+      assert (32'(dut.u_hn.ahead_q) == 32'(dut.u_banks.ungranted_q) +
+              32'(dut.u_hn.state_q inside {HnCmd, HnPair}));
+      if (dut.qr_grant) assert (dut.u_hn.ahead_q != '0);
       assert ((kill & ~started_q) == '0);
       assert (32'(jobs_active) <= NumSlots);
       assert (32'(owed_q) <= NumSlots + 1);
     end
   end
 
-  // Reach a slot reused after its record
+  // Reach a slot reused after its record, and an IRC job three pairs ahead of the QR engine
   logic [NumSlots-1:0] reused_q;
 
   always_ff @(posedge clk_i) begin
@@ -284,6 +290,7 @@ module oyx_job_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       cover (start && reused_q[start_slot] && (jobs_active == JobsW'(NumSlots - 1)));
+      cover (dut.u_hn.irc_q && (dut.u_hn.ahead_q == 2'd3));
     end
   end
 
