@@ -326,7 +326,7 @@ module oyx_job_hn
   assign idle_o = (state_q == HN_IDLE) && (ahead_q == '0);
 
   `OYX_ASSERT(state_legal_a, state_q inside {HN_IDLE, HN_PREROLL, HN_START, HN_CMD, HN_PAIR})
-  `OYX_ASSERT(ahead_in_range_a, ahead_q <= AheadW'(MaxAheadIrc))
+  `OYX_ASSERT_NEVER(ahead_wraps_a, start_pair && !qr_grant_i && (ahead_q == AheadW'(MaxAheadIrc)))
   `OYX_ASSERT_NEVER(grant_without_pair_a, qr_grant_i && (ahead_q == '0))
   `OYX_ASSERT_STABLE(hn_cmd_stable_a, hn_cmd_valid_o, hn_cmd_ready_i, hn_cmd_o)
   `OYX_ASSERT_STABLE(pair_stable_a, pair_valid_o, pair_ready_i, pair_o)

@@ -43,7 +43,6 @@ module oyx_wht_fold
   localparam int unsigned RowPtrW = $clog2(RowDepth);
   localparam int unsigned RowCountW = $clog2(RowDepth + 1);
   localparam int unsigned HdrDepth = 4;
-  localparam int unsigned DoneDepth = 2;
   localparam int unsigned CountW = RowPtrW + 2;
   localparam int unsigned SfW = 46;
   localparam int unsigned LenW = 6;
@@ -531,28 +530,30 @@ module oyx_wht_fold
   assign wslot_free_o = wr_q.w.idx;
 
   // Hold each bank done until the rows received before it are written
-  logic [   CountW-1:0]             rows_in_q;
-  logic [   CountW-1:0]             rows_out_q;
-  logic [DoneDepth-1:0]             done_valid_q;
-  logic [DoneDepth-1:0][CountW-1:0] done_mark_q;
-  logic                             done_release;
-  logic                             bank_done_q;
-  logic [   CountW-1:0]             rows_in_now;
+  // One held done is enough, because filt signals the next one only after oyx_job has
+  // received this one and granted another bank
+  logic [CountW-1:0] rows_in_q;
+  logic [CountW-1:0] rows_out_q;
+  logic              done_valid_q;
+  logic [CountW-1:0] done_mark_q;
+  logic              done_release;
+  logic              bank_done_q;
+  logic [CountW-1:0] rows_in_now;
 
   assign rows_in_now  = rows_in_q + CountW'(filt_wr_valid_i);
-  assign done_release = done_valid_q[0] && (rows_out_q == done_mark_q[0]);
+  assign done_release = done_valid_q && (rows_out_q == done_mark_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rows_in_q    <= '0;
       rows_out_q   <= '0;
-      done_valid_q <= '0;
+      done_valid_q <= 1'b0;
       done_mark_q  <= '0;
       bank_done_q  <= 1'b0;
     end else if (clear_i) begin
       rows_in_q    <= '0;
       rows_out_q   <= '0;
-      done_valid_q <= '0;
+      done_valid_q <= 1'b0;
       done_mark_q  <= '0;
       bank_done_q  <= 1'b0;
     end else begin
@@ -560,24 +561,18 @@ module oyx_wht_fold
       rows_out_q  <= rows_out_q + CountW'(wr_valid_q);
       bank_done_q <= done_release;
       if (done_release) begin
-        done_valid_q <= {1'b0, done_valid_q[DoneDepth-1:1]};
-        done_mark_q  <= {CountW'(0), done_mark_q[DoneDepth-1:1]};
+        done_valid_q <= 1'b0;
       end
       if (filt_bank_done_i) begin
-        if (done_release ? !done_valid_q[1] : !done_valid_q[0]) begin
-          done_valid_q[0] <= 1'b1;
-          done_mark_q[0]  <= rows_in_now;
-        end else begin
-          done_valid_q[1] <= 1'b1;
-          done_mark_q[1]  <= rows_in_now;
-        end
+        done_valid_q <= 1'b1;
+        done_mark_q  <= rows_in_now;
       end
     end
   end
 
   assign bank_done_o = bank_done_q;
   assign idle_o = (count_q == '0) && !live_valid && !rows_in_flight && !round_valid_q &&
-      !wr_valid_q && (done_valid_q == '0) && !bank_done_q;
+      !wr_valid_q && !done_valid_q && !bank_done_q;
 
   logic unused;
   assign unused = ^{mac_rsp_i, hdr_level};
@@ -594,7 +589,7 @@ module oyx_wht_fold
     end else if (clear_i) begin
       check_mark_q <= '0;
     end else if (done_release) begin
-      check_mark_q <= done_mark_q[0];
+      check_mark_q <= done_mark_q;
     end
   end
 
@@ -629,7 +624,7 @@ module oyx_wht_fold
 
   `OYX_ASSERT_NEVER(RowFifoOverflow, filt_wr_valid_i && (32'(count_q) == RowDepth))
   `OYX_ASSERT_NEVER(HeaderOverflow, hdr_push && !hdr_ready)
-  `OYX_ASSERT_NEVER(DoneQueueOverflow, filt_bank_done_i && (done_valid_q == '1) && !done_release)
+  `OYX_ASSERT_NEVER(DoneWhileHeld, filt_bank_done_i && done_valid_q && !done_release)
   `OYX_ASSERT_NEVER(DoneBeforeLastWrite, bank_done_q && check_lag[CountW-1])
   `OYX_ASSERT(FoldAfterFactor, (pop_q && head.w.valid) |-> wready_i[head.w.idx])
   `OYX_ASSERT(FoldedRowHasShape, (issue && !live_started) |-> (live_m != '0))
