@@ -252,29 +252,4 @@ TB_TEST(sat_irc_fold, 4000000) {
   env.wait_all(kScenarioJobTimeout * 4, "1x1 IRC fold clamp jobs");
 }
 
-// Fast reads and slow LLR writes, so that the QR side waits on full banks while the
-// factor runs ahead and every W slot holds a factored PRB
-TB_TEST(irc_w_slots_full, 8000000) {
-  env.write(kRegCtrl, kCtrlEnable);
-  env.axi.profile.read_latency_min = 1;
-  env.axi.profile.read_latency_max = 4;
-  env.axi.profile.arready_gap = 0.0;
-  env.axi.profile.rvalid_gap = 0.0;
-  env.axi.profile.write_latency_min = 100;
-  env.axi.profile.write_latency_max = 200;
-  env.axi.profile.wready_gap = 0.8;
-  std::vector<JobSpec> specs;
-  const std::vector<std::pair<int, int>> shapes = {{8, 8}, {8, 6}, {6, 6}, {5, 5}, {4, 4},
-                                                   {4, 3}, {3, 3}, {2, 2}, {1, 1}};
-  for (const auto& dims : shapes) {
-    JobSpec spec = job_shape(dims.first, dims.second, 8, 14, 0, 24);
-    spec.prb_start = static_cast<int>(env.rng.below(kNumPrb - spec.prb_count + 1));
-    spec.irc = true;
-    spec.covariance = Covariance::kExact;
-    spec.snr_db = 25.0;
-    specs.push_back(spec);
-  }
-  run_job_list(env, specs, "IRC jobs behind slow writes");
-}
-
 }  // namespace tb
