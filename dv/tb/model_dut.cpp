@@ -222,7 +222,7 @@ uint32_t ModelDut::reg_read(uint16_t addr) const {
     case 0x000:
       return 0x4F59584D;
     case 0x004:
-      return 0x00010000;
+      return 0x00010001;
     case 0x008:
       return enable_ ? 1 : 0;
     case 0x00C:
