@@ -32,7 +32,8 @@ Running the plan
      - Yosys reads the whole design and fails on a latch, a combinational
        loop, a conflicting driver or an undriven wire
    * - ``make test``
-     - The unit testbenches in ``dv/unit/dma`` and ``dv/unit/qrd``, every
+     - The unit testbenches in ``dv/unit/dma``, ``dv/unit/qrd`` and
+       ``dv/unit/wht``, every
        top-level test of ``dv/tb/tests.txt``, and the reduced layout sizes
        described under Reduced layout sizes
    * - ``make coverage``
@@ -99,13 +100,34 @@ Verilator 5.052 never counts. The excluded points are listed in
 saturation arms among them are measured by the cover points of the next
 section instead.
 
-The plan has 135 cover points: 88 cover properties and 47 covergroup bins
+The plan has 152 cover points: 105 cover properties and 47 covergroup bins
 (36 shapes and 4 modulation orders in ``pair_cg``, 7 statuses in
 ``record_cg``). The same exclusion file lists, as ``cover NAME -- reason``,
-the 12 of them that no legal input can reach, each with the reasoning from
+the 16 of them that no legal input can reach, each with the reasoning from
 the arithmetic. These are reported but not required, so the target needs the
-other 123 to be hit. It fails if an unreachable point is hit, because its
+other 136 to be hit. It fails if an unreachable point is hit, because its
 reason would then be wrong.
+
+The last run of ``make coverage`` passed all 133 runs of
+``dv/tb/tests.txt`` and measured the results below. The target fails on the
+one cover point that no test hits (see Not covered).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Target
+     - Measured by ``make coverage``
+   * - Lines
+     - at least 90%
+     - 1015 of 1018 (99.7%)
+   * - Branches
+     - at least 90%
+     - 1323 of 1338 (98.9%)
+   * - Cover points
+     - every reachable point
+     - 135 of 136 (``wht_w_store_full`` not hit), 16 unreachable, none hit
 
 Use cases
 ---------
@@ -351,6 +373,11 @@ entry negated, every diagonal entry negated or zero, and s2 I.
    * - ``corner_irc_one_antenna``, ``corner_irc_square``
      - M = 1 with every covariance kind, and N = M from 1 to 8 with
        interferers at 20 to 30 dB
+   * - ``sat_irc_factor``, ``sat_irc_fold``
+     - Constructed covariances (and, for the fold, a channel) that clamp
+       each sat_24 of the factor and the sat_16 of the fold, each followed
+       by an ordinary IRC job of its shape, bit-exact. See Saturations and
+       clamps
    * - ``invalid_irc_descriptor``
      - NOISE_BASE and NOISE_PRB_STRIDE multiples of 4 but not of 32 give
        INVALID_DESCRIPTOR with no bus traffic, while the same descriptor
@@ -377,6 +404,14 @@ entry negated, every diagonal entry negated or zero, and s2 I.
    * - ``mix_random_recovery_irc``
      - ``mix_random_recovery`` with about 60% of its jobs IRC, whose read
        errors can fall on any beat of a covariance item
+
+The cover points of oyx_wht in ``dv/tb/oyx_cover_wht.sv`` record the factor
+outcomes (``wht_floored_prb``, ``wht_diagonal_prb``, ``wht_zero_prb``), a W
+store with all eight slots factored and not yet folded (``wht_w_store_full``),
+a row FIFO of the fold at 16 rows (``wht_row_fifo_full``, unreachable), and
+each pair of MAC array clients asking in the same cycle
+(``wht_fold_vs_factor``, ``wht_fold_vs_whiten``, ``wht_factor_vs_whiten``).
+Its saturation points are listed under Saturations and clamps.
 
 The design review rows of the IRC plan are covered as follows.
 
@@ -418,7 +453,8 @@ demapper items are taken at the unit interfaces in ``dv/tb/oyx_cover.sv``. A
 limit that shows only inside a unit is taken from that unit's own signals by
 ``oyx_cover_scale.sv`` (oyx_aug_scale), ``oyx_cover_pivot.sv``
 (oyx_qrd_chain), ``oyx_cover_lane.sv`` (oyx_qrd_lane), ``oyx_cover_filt.sv``
-(oyx_filt) and ``oyx_cover_row.sv`` (oyx_filt_row). Points marked unreachable
+(oyx_filt), ``oyx_cover_row.sv`` (oyx_filt_row) and ``oyx_cover_wht.sv``
+(oyx_wht, oyx_wht_factor and oyx_wht_fold). Points marked unreachable
 are listed with their reasons in ``dv/coverage_exclusions.txt``.
 
 The ``sat_*`` tests write H, noise and IQ directly and check that the model
@@ -481,6 +517,33 @@ arithmetic moves a limit out of their reach.
    * - LLR clamped to 127 and -127
      - ``sat_symbols`` and every job test
      - ``llr_clip_high``, ``llr_clip_low``, ``llr_saturated``
+   * - IRC factor: inner sat_24 of rnd(P) and outer sat_24 of L
+     - ``sat_irc_factor``, and for L also ``corner_irc_indefinite``,
+       ``corner_irc_negative_diagonal`` and ``irc_record_counts``
+     - ``wht_factor_p_sat``, ``wht_factor_l_sat``
+   * - IRC factor: inner sat_24 of rnd(S) and outer sat_24 of Wx
+     - ``sat_irc_factor``, ``corner_irc_rank_one``, ``irc_record_counts``
+     - ``wht_factor_s_sat``, ``wht_factor_wx_sat``, ``wht_wx_sat`` (any
+       written off-diagonal W part at a limit)
+   * - IRC factor: sat_24 of the diagonal Wx word
+     - None
+     - ``wht_wx_diag_sat`` (unreachable)
+   * - IRC fold: sat_16 of the folded row and sat_8 of its exponent
+     - ``sat_irc_fold``
+     - ``wht_fold_mant_sat``, ``wht_fold_exp_sat_high``,
+       ``wht_fold_exp_sat_low`` (both unreachable)
+
+The four sat_24 points of the factor are read where each rounding is
+used: P when its word enters the L store, L on its lane write, and S and
+-T on the W store write of their lanes. A PSD covariance keeps
+abs(L[i][j]) below 2^23, so P and L clamp only for an indefinite R, which
+``sat_irc_factor`` builds from an off-diagonal entry 2^-2 of the largest
+diagonal entry above a first pivot at the floor. S and Wx clamp when a
+weak first pivot precedes a second pivot at the floor, as in the rank-one R
+2^20 [[2^-20, 2^-10], [2^-10, 1]]. ``sat_irc_factor`` checks in the model,
+from the formulas of the specification, that its cases reach all four.
+``sat_irc_fold`` draws 1x1 covariances and channels in the model until the
+fold rounds a part up to 2^15, then runs that PRB.
 
 The filter mantissa saturates only when the largest part of a row rounds to
 within about 128 of 2^23 and the gain mantissa lies within about 256 of 2^24.
@@ -687,13 +750,16 @@ on the reduced sizes.
 Formal proofs
 -------------
 
-``make formal`` runs the 14 tasks below with SymbiYosys in ``dv/formal`` and
+``make formal`` runs the 16 tasks below with SymbiYosys in ``dv/formal`` and
 fails if a task fails or takes more than 240 seconds. Every proof task is
 unbounded, by k-induction at k = 1, and its harness states the invariants
 that the induction step needs. Every cover task is bounded and must reach
-the listed states within its depth. The proved properties are also written
+the listed states within its depth. The last run of ``make formal`` passed
+all 16 tasks: 10 unbounded proofs and 6 covers, in about 3 minutes. The
+proved properties are also written
 as assertions in ``oyx_regs``, ``oyx_regs_desc``, ``oyx_job_banks``,
-``oyx_job``, ``oyx_dma_rd`` and ``oyx_dma_wr``, so every simulation with
+``oyx_job``, ``oyx_job_hn``, ``oyx_job_wslot``, ``oyx_dma_rd`` and
+``oyx_dma_wr``, so every simulation with
 assertions on checks them at full size.
 
 .. list-table::
@@ -715,7 +781,11 @@ assertions on checks them at full size.
    * - ``job_banks.sby`` prove
      - k-induction, k = 1
      - Bank ownership, legal bank moves and the order of pairs handed from
-       the QR side to the equalizer, none lost or duplicated
+       the QR side to the equalizer, none lost or duplicated. The bank done
+       passes through an abstract oyx_wht that holds up to three filter rows
+       and passes done on only after it has written every row before it.
+       The pairs are pushed whenever the pair store has space, so the proof
+       holds for any number of pairs ahead
    * - ``job_banks.sby`` cover
      - cover, depth 24
      - Both banks held by the equalizer, and a handoff in the cycle a bank
@@ -723,10 +793,23 @@ assertions on checks them at full size.
    * - ``job_slots.sby`` prove
      - k-induction, k = 1
      - A slot is started only when free, its record is posted only when
-       nothing of it is left, and no command or pair names a posted slot
+       nothing of it is left, and no command or pair names a posted slot.
+       The pairs that the command generator counts ahead of the QR engine
+       equal those waiting for a bank plus the one being issued, so the
+       count never wraps for MMSE or IRC jobs (up to three ahead)
    * - ``job_slots.sby`` cover
      - cover, depth 40
-     - A slot reused after its record
+     - A slot reused after its record, and an IRC job three pairs ahead of
+       the QR engine
+   * - ``job_wslot.sby`` prove
+     - k-induction, k = 1
+     - A W slot is taken only when free and with no fold of an earlier PRB
+       outstanding, the lowest free slots are taken, and the free mask
+       agrees with the slots in use, against an abstract fold that
+       releases each slot once after the last fold of its PRB
+   * - ``job_wslot.sby`` cover
+     - cover, depth 24
+     - All eight W slots in use, and a slot reused after its release
    * - ``dma_rd.sby`` outstanding, idle, credits
      - k-induction, k = 1
      - Outstanding read bursts agree between issue, bus and tracker (at
@@ -759,6 +842,16 @@ and the target fails if more than 2 rows carry one (row 11 does).
 
 Not covered
 -----------
+
+No test reaches ``wht_w_store_full``, so ``make coverage`` fails on it. All
+eight W slots are taken only by one-occasion pairs of two PRBs, with three
+pairs ahead of the QR engine and one in it. The newest pair starts when the
+oldest frees its slots at the end of its fold, and all eight are factored
+only if the newest pair's two factors finish before the next fold ends. At
+8 x 8 the 36-beat staging ring holds the items of about one pair, and jobs
+of 1x1 to 8x8 with one symbol, one occasion and reads of 1 to 4 cycles did
+not win that race either. Whether the point can be reached is open, so it
+is neither excluded nor covered.
 
 The saturation arms of ``oyx_qrd_lane``, ``oyx_eq_mac`` and ``oyx_filt_row``
 end in a return statement, so line and branch coverage do not count them.

@@ -1,4 +1,4 @@
-// Top-level tests of the IRC factor saturations
+// Top-level tests of the IRC factor and fold clamps
 
 #include <algorithm>
 
