@@ -127,7 +127,7 @@ one cover point that no test hits (see Not covered).
      - 1323 of 1338 (98.9%)
    * - Cover points
      - every reachable point
-     - 135 of 136 (``wht_w_store_full`` not hit), 16 unreachable, none hit
+     - 136 of 136, and none of the 16 unreachable points hit
 
 Use cases
 ---------
@@ -407,7 +407,8 @@ entry negated, every diagonal entry negated or zero, and s2 I.
 
 The cover points of oyx_wht in ``dv/tb/oyx_cover_wht.sv`` record the factor
 outcomes (``wht_floored_prb``, ``wht_diagonal_prb``, ``wht_zero_prb``), a W
-store with all eight slots factored and not yet folded (``wht_w_store_full``),
+store with every one of its eight slots held by a PRB, so that the next IRC
+pair waits in oyx_job (``wht_w_store_full``, bound to the W slot allocator),
 a row FIFO of the fold at 16 rows (``wht_row_fifo_full``, unreachable), and
 each pair of MAC array clients asking in the same cycle
 (``wht_fold_vs_factor``, ``wht_fold_vs_whiten``, ``wht_factor_vs_whiten``).
@@ -830,28 +831,21 @@ assertions on checks them at full size.
 Mutants
 -------
 
-``make mutants`` applies each of the 31 rows of ``dv/mutants/table.md`` to
+``make mutants`` applies each of the 37 rows of ``dv/mutants/table.md`` to
 its own copy of the repository under ``build/mutants`` and runs the test that
-the row names, which must fail. Of the rows, 16 are in control logic and 15
-in the datapath. The tests named are ``unit/qrd``, ``unit/dma`` and the
-top-level tests ``mix_shapes``, ``job_4x4_64qam``, ``job_sinr_layout``,
-``status_levels``, ``reg_perf_counters`` and ``reg_irq_each_entry``. A row
-whose waiver begins with "equivalent" passes only when eqy proves the mutated
-module equal to the original (row 21). Any other waiver accepts a survivor,
-and the target fails if more than 2 rows carry one (row 11 does).
+the row names, which must fail. Of the rows, 20 are in control logic and 17
+in the datapath, and 6 of them lie in oyx_wht. The tests named are
+``unit/qrd``, ``unit/dma`` and the top-level tests ``mix_shapes``,
+``job_4x4_64qam``, ``job_sinr_layout``, ``status_levels``,
+``reg_perf_counters``, ``reg_irq_each_entry`` and ``irc_shape_4x4``, which
+runs with a cycle limit of ten times its normal length so that a mutant that
+hangs is stopped by the watchdog. A row whose waiver begins with
+"equivalent" passes only when eqy proves the mutated module equal to the
+original (row 21). Any other waiver accepts a survivor, and the target fails
+if more than 2 rows carry one (rows 11 and 44 do).
 
 Not covered
 -----------
-
-No test reaches ``wht_w_store_full``, so ``make coverage`` fails on it. All
-eight W slots are taken only by one-occasion pairs of two PRBs, with three
-pairs ahead of the QR engine and one in it. The newest pair starts when the
-oldest frees its slots at the end of its fold, and all eight are factored
-only if the newest pair's two factors finish before the next fold ends. At
-8 x 8 the 36-beat staging ring holds the items of about one pair, and jobs
-of 1x1 to 8x8 with one symbol, one occasion and reads of 1 to 4 cycles did
-not win that race either. Whether the point can be reached is open, so it
-is neither excluded nor covered.
 
 The saturation arms of ``oyx_qrd_lane``, ``oyx_eq_mac`` and ``oyx_filt_row``
 end in a return statement, so line and branch coverage do not count them.

@@ -12,7 +12,6 @@ module oyx_cover_wht
     input logic   [MacLanes-1:0] w_wmask,
     input logic   [  WAddrW-1:0] w_waddr,
     input wword_t                w_wdata,
-    input logic                  w_store_full,
     input logic                  row_fifo_full,
     input logic                  fold_vs_factor,
     input logic                  fold_vs_whiten,
@@ -43,8 +42,6 @@ module oyx_cover_wht
   cover property (@(posedge clk_i) disable iff (!rst_ni) zero_prb);
   wht_wx_sat :
   cover property (@(posedge clk_i) disable iff (!rst_ni) wx_sat);
-  wht_w_store_full :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) w_store_full);
   wht_row_fifo_full :
   cover property (@(posedge clk_i) disable iff (!rst_ni) row_fifo_full);
   wht_fold_vs_factor :
@@ -77,22 +74,22 @@ module oyx_cover_wht_factor
   import oyx_pkg::*;
   import oyx_wht_pkg::*;
 (
-    input logic                         clk_i,
-    input logic                         rst_ni,
-    input logic                         p_write,
-    input logic        [           3:0] exact_shift,
-    input logic signed [          55:0] exact_re,
-    input logic signed [          55:0] exact_im,
-    input logic                         l_write,
-    input logic        [  MacLanes-1:0] l_lanes,
-    input logic                         s_write,
-    input logic                         t_write,
-    input logic        [  MacLanes-1:0] st_lanes,
-    input logic        [           3:0] lane_shift,
-    input logic                         lane_invert,
-    input acc_t        [  MacLanes-1:0] sums,
-    input logic                         diag_write,
-    input logic        [          RsqW:0] diag_rounded
+    input logic                       clk_i,
+    input logic                       rst_ni,
+    input logic                       p_write,
+    input logic        [         3:0] exact_shift,
+    input logic signed [        55:0] exact_re,
+    input logic signed [        55:0] exact_im,
+    input logic                       l_write,
+    input logic        [MacLanes-1:0] l_lanes,
+    input logic                       s_write,
+    input logic                       t_write,
+    input logic        [MacLanes-1:0] st_lanes,
+    input logic        [         3:0] lane_shift,
+    input logic                       lane_invert,
+    input acc_t        [MacLanes-1:0] sums,
+    input logic                       diag_write,
+    input logic        [      RsqW:0] diag_rounded
 );
 
   localparam int unsigned KeptW = 56 - HalfShift;
@@ -156,7 +153,6 @@ bind oyx_wht oyx_cover_wht u_cover_wht (
     .w_wmask(w_wmask),
     .w_waddr(w_waddr),
     .w_wdata(w_wdata),
-    .w_store_full(&wready_q),
     .row_fifo_full(32'(fold_level) == 2 * oyx_pkg::MaxN),
     .fold_vs_factor(mac_req_valid[oyx_wht_pkg::ClientFold] &&
                     mac_req_valid[oyx_wht_pkg::ClientFactor]),
@@ -194,4 +190,24 @@ bind oyx_wht_factor oyx_cover_wht_factor u_cover_wht_factor (
     .sums        (u_sums.sums_i),
     .diag_write  (diag_write && (write_row[2] == write_group)),
     .diag_rounded(diag_rounded)
+);
+
+// Every W slot held by a PRB, so the next IRC pair waits for one
+module oyx_cover_wslot
+  import oyx_pkg::*;
+(
+    input logic                 clk_i,
+    input logic                 rst_ni,
+    input logic [NumWSlots-1:0] free
+);
+
+  wht_w_store_full :
+  cover property (@(posedge clk_i) disable iff (!rst_ni) free == '0);
+
+endmodule
+
+bind oyx_job_wslot oyx_cover_wslot u_cover_wslot (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .free  (free_q)
 );

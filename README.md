@@ -1,14 +1,17 @@
 # Oyonnax-MIMO
 
-Release 1.0. The VERSION register reads 0x00010000, and the layouts that are
-still missing are listed under Known issues.
+Release 1.1, which adds interference-rejection combining. The VERSION
+register reads 0x00010001, and the figures and layouts that are still missing
+are listed under Known issues.
 
 Oyonnax-MIMO is a linear MMSE uplink MIMO detector for up to 8 receive
 antennas and 8 layers, written in SystemVerilog. For every PRB and DMRS
 occasion it decomposes the channel stacked on sigma times the identity by
 modified Gram-Schmidt, forms the square-root MMSE filter with its unbiasing
 gain, and turns the data REs into 8-bit max-log LLRs for QPSK to 256-QAM.
-A bit-exact C++ model ships with it.
+In an interference-rejection combining (IRC) job it first whitens each PRB
+with the Cholesky factor of its noise and interference covariance. A
+bit-exact C++ model ships with it.
 
 ```
             +----------+ descriptors +---------+  pairs  +---------+  rows  +----------+
@@ -19,13 +22,14 @@ A bit-exact C++ model ships with it.
                                       |  commands        +-----------+        v    |
  AXI4 <----+-------------------+      v                  | oyx_rsqrt |<--+----------+
  256-bit   |      oyx_dma      |<-----+                  +-----------+   | oyx_filt |
-           |  reads, writes,   |-- H, noise --> oyx_aug                  +----------+
+           |  reads, writes,   |-- H, noise, R --> oyx_wht --> oyx_aug   +----------+
            |  4 KB splitting   |-- IQ ------+                                 |
            +-------------------+            v                                 v
                      ^               +--------+   +-----------+      +----------+
                      +---------------|oyx_pack|<--| oyx_demap |<-----|  oyx_eq  |<-- oyx_fbuf
                         LLR, SINR    +--------+   +-----------+      | 16 MACs  |   (2 banks)
                                                                      +----------+
+ oyx_wht also folds the whitening into the filter rows between oyx_filt and oyx_fbuf.
 ```
 
 ## Features
@@ -46,6 +50,12 @@ A bit-exact C++ model ships with it.
   reads return the state of the setup cycle. Writes with partial strobes are
   refused with PSLVERR. A window write or push waits at most 6 cycles while
   the previous push is copied into the queue.
+- Interference-rejection combining, selected per job by descriptor bit IRC:
+  a per-PRB M x M covariance is factored with floored pivots (by its
+  diagonal when it is indefinite), the channel of every task is whitened
+  with a per-task shift, the unchanged MMSE arithmetic runs on it, and the
+  whitening is folded into the filter rows. MMSE jobs are bit-exact with
+  release 1.0, and MMSE and IRC jobs mix back to back without draining.
 - AXI errors, abort, flush and soft reset end each job with a completion
   record and leave the next job unaffected.
 - Pipelined for 384 MHz on ASAP7. The whole block meets the clock in
@@ -67,7 +77,7 @@ register header for software is [sw/oyx_regs.h](sw/oyx_regs.h).
 | dv/model/ | Bit-exact C++ model |
 | dv/py/ | NumPy, SciPy and py3gpp references, accuracy and range studies |
 | dv/tb/ | Verilator harness and top-level tests |
-| dv/unit/ | Unit testbenches of the DMA and of the QR engine with filter formation |
+| dv/unit/ | Unit testbenches of the DMA, of the QR engine with filter formation, and of the whitening unit |
 | dv/formal/ | SymbiYosys proofs |
 | dv/mutants/ | Table of deliberate one-line test faults |
 | dv/gl/ | Gate-level checks of the synthesized netlist |
@@ -103,7 +113,7 @@ The targets are:
 | ranges | Range of every internal quantity against its format |
 | test | Unit testbenches and every top-level test of dv/tb/tests.txt, then the reduced layout sizes: dv/unit/qrd at two lanes, and the jobs with N up to 2 of dv/tb/tests_reduced.txt on a top level with two QR lanes, one equalizer layer per cycle and one demapper layer, with doubled watchdogs |
 | coverage | The top-level tests on a coverage build: lines, branches and the test plan's cover points |
-| formal | SymbiYosys proofs of the descriptor queue, bank ownership, job slots and AXI counters |
+| formal | SymbiYosys proofs of the descriptor queue, bank ownership, job slots, W slots and AXI counters |
 | mutants | The mutant table, each fault applied to a copy and run against its test |
 | synth, pnr | Synthesis and layout with the OpenROAD flow (outside CI) |
 | pnr-table | Table of the routed units from their reports, failing on a unit without one |
@@ -117,18 +127,23 @@ memory and every completion record with the model.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,290 cycles | make test (perf_slot) |
+| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,275 cycles | make test (perf_slot) |
 | QR engine busy in the slot job | at least 85% | 99.1% | make test (perf_slot) |
 | Equalizer busy in the slot job | at least 85% | 97.5% | make test (perf_slot) |
 | QR pair at 8 x 8 | at most 640 cycles | 561 cycles | make test (unit/qrd) |
+| IRC slot job, same shape | at most 184,000 cycles | 169,169 cycles | make test (perf_slot_irc) |
+| QR engine and equalizer busy in the IRC slot job | at least 85% each | 98.9% and 93.0% | make test (perf_slot_irc) |
 | Mean equalized symbol error against NumPy MMSE, 2,000 channels | at most -40 dB | -55.8 dB | make accuracy |
 | LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 664,781 bits | make accuracy |
 | Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 7,990 layers | make accuracy |
 | LLRs output as zero whose float LLR is at least 1 unit | none | 3 of 889,509 (known issue) | make accuracy |
-| RTL lines and branches hit by the top-level tests | at least 90% | 99.9% and 99.0%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
-| Cover points of the test plan | all | 123 of 123 reachable points hit, 12 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
-| SymbiYosys proofs and covers | all pass | 14 of 14: 9 unbounded proofs (k-induction), 5 covers at depth 24 to 48 | make formal |
-| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 31 rows: 29 killed, 1 proved equivalent by eqy, 1 waived | make mutants |
+| IRC equalized symbol error against NumPy IRC, 2,000 PRBs with interference | at most -40 dB | -52.9 dB | make accuracy |
+| IRC LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 702,574 bits | make accuracy |
+| IRC reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 8,092 layers | make accuracy |
+| RTL lines and branches hit by the top-level tests | at least 90% | 99.7% and 98.9%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
+| Cover points of the test plan | all | 136 of 136 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
+| SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
+| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 37 rows: 34 killed, 1 proved equivalent by eqy, 2 waived | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +158 ps, TNS 0 (before the last oyx_regs changes) | make synth |
 | Units routed with no DRC and no negative setup or hold slack at WC and BC | all 11 | 7 of 11 pass, 4 not routed (table below, known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
@@ -173,6 +188,7 @@ module, and were not synthesized again.
 | oyx_eq | 114,412 | 14,876 um2 | 4 fakeregfile_128x64 (1,124 um2) | +658 ps |
 | oyx_demap | 38,300 | 4,544 um2 | none | +445 ps |
 | oyx_pack | 13,493 | 1,754 um2 | none | +1,018 ps |
+| oyx_wht | 106,647 | 13,354 um2 | 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2) | +171 ps |
 
 The whole block synthesized flat by make synth has 507,076 standard cells
 on 65,261 um2 and 33 register file macros on 6,375 um2, 71,637 um2 in all.
@@ -221,6 +237,30 @@ because only those minimum delays changed.
 
 Each line names a failing test, a missed target or a missing feature, and its
 reason.
+
+- oyx_wht's standard-cell area is 13,354 um2 (`SYNTH_UNIT=oyx_wht make
+  synth`), 17.4% of the 76,942 um2 that the eleven units and oyx_wht take
+  together when synthesized alone, against a target of at most 10%. Most of
+  it is the four-lane MAC array of twelve real multipliers and its
+  accumulators, the factor's L store of 1,344 flops and its wide sums, and
+  the fold and staging registers. The factor was cut from 4,216 to 3,520
+  um2 without reaching the target. Closing it needs a narrower array or the
+  L store in a register file, which this release does not have.
+- oyx_wht has not been laid out. At 106,647 cells it is over the
+  40,000-cell limit of make pnr, and no reduced size or split of it into
+  parts is set up in syn/config.mk yet.
+- An exactly rank-one covariance (one interferer and no noise) can be
+  whitened by its diagonal from M = 3 instead of by its floored Cholesky
+  factor, because the rounding residue below a floored pivot is scaled up
+  by the inverse square root of the floor (doc/microarchitecture.rst,
+  section Arithmetic). The PRB is counted in IRC_DIAG_COUNT, and its
+  results are defined and bit-exact with the model.
+- A covariance with one negative diagonal entry (4 x 2 in make corners) is
+  whitened by its diagonal, with the negative entry raised to the floor, so
+  that antenna is weighted about 30 dB above the others and their rows of
+  the whitened channel keep only 3 or 4 bits. Its equalized symbol error is
+  -32.6 dB against floating point run on the same rule, and make corners
+  fails if it gets 0.5 dB worse.
 
 - make pnr does not pass, because four units are not routed. oyx_qrd at two
   lanes (58,351 cells, measured with four multipliers per lane product) and
