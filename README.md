@@ -261,7 +261,11 @@ reason.
   the whitened channel keep only 3 or 4 bits. Its equalized symbol error is
   -32.6 dB against floating point run on the same rule, and make corners
   fails if it gets 0.5 dB worse.
-
+- The mutant table has 6 rows in oyx_wht and none left in the IRC lines of
+  oyx_job, whose drawn row went when its line was rewritten. Row 44 (oyx_wht
+  factor) survives as equivalent in every reachable state, which the eqy run
+  of make mutants cannot prove for a module with free inputs, so it is
+  waived with its reason, the second waiver beside row 11.
 - make pnr does not pass, because four units are not routed. oyx_qrd at two
   lanes (58,351 cells, measured with four multipliers per lane product) and
   oyx_eq at one layer per cycle (66,296 cells) are over the 40,000-cell limit
@@ -297,7 +301,7 @@ reason.
 - The formal cover of a full 16-entry queue reservation is beyond the cover
   depth since pushes are copied over 8 cycles. Simulation reaches it
   (reg_overflow, limits_flush_soft_reset).
-- The 12 cover points listed as unreachable rest on bounds worked out from
+- The 16 cover points listed as unreachable rest on bounds worked out from
   the specified arithmetic (one by an exhaustive check of RECIP), not on a
   proof. make coverage fails if one of them is ever hit.
 - Every top-level test gives each bus burst to the one job in flight whose
@@ -312,6 +316,6 @@ reason.
   256-QAM with 5- and 7-beat bursts, after beats 1 to 5
   (kill_in_write_burst_abort and kill_in_write_burst_soft_reset, four seeds
   each).
-- Coverage is measured on the top-level tests only. The branches that are
-  not hit (1.0%) belong to the one-layer settings of oyx_eq and oyx_demap,
-  and one line is the default arm of a complete case in oyx_regs_desc.
+- Coverage is measured on the top-level tests only. Most of the branches
+  that are not hit (1.1%) belong to the one-layer settings of oyx_eq and
+  oyx_demap, which only the reduced runs use.
