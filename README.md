@@ -316,6 +316,6 @@ reason.
   256-QAM with 5- and 7-beat bursts, after beats 1 to 5
   (kill_in_write_burst_abort and kill_in_write_burst_soft_reset, four seeds
   each).
-- Coverage is measured on the top-level tests only. Most of the branches
-  that are not hit (1.1%) belong to the one-layer settings of oyx_eq and
-  oyx_demap, which only the reduced runs use.
+- Coverage is measured on the top-level tests only, not on the unit
+  testbenches or the reduced runs, so the one-layer settings of oyx_eq and
+  oyx_demap count among the 1.1% of branches that are not hit.
