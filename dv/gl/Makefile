@@ -5,7 +5,7 @@ SHELL := /bin/bash
 
 ROOT := $(abspath ../..)
 BUILD ?= $(ROOT)/build/gl
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 NETLIST ?= $(ROOT)/build/syn/results/asap7/oyx_top/base/1_2_yosys.v
 TEST ?= job_2x2_qpsk_start
 VERILATOR ?= verilator
@@ -31,12 +31,18 @@ UDP_GUARDS := altos_latch_ altos_latch_r_ altos_latch_s_ altos_latch_sr_0 altos_
   altos_dff_ altos_dff_err_ altos_dff_r_ altos_dff_r_err_ altos_dff_s_ altos_dff_s_err_ \
   altos_dff_sr_0 altos_dff_sr_1 altos_dff_sr_err_
 
-VFLAGS := --cc --exe --build -j $(JOBS) --top-module oyx_top \
+# Build for compile time, because the netlist has about half a million cells.
+# At -O1 the C++ of a 38,000-cell unit took four times as long to compile as
+# at -O0, and the test runs only a few thousand cycles. Small files and
+# functions let every core compile.
+VFLAGS := --cc --exe --top-module oyx_top \
   $(addprefix +define+_udp_def_,$(UDP_GUARDS)) \
-  --x-initial unique --x-assign unique -Wno-fatal -Wno-lint -Wno-style \
-  -Wno-SPECIFYIGN -Wno-TIMESCALEMOD --Mdir $(BUILD)/verilator -o oyx_tb \
-  -CFLAGS "-std=c++17 -O1 -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw" \
-  -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O1"
+  --x-initial unique --x-assign unique --no-timing --no-assert \
+  --output-split 20000 --output-split-cfuncs 5000 \
+  -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
+  --Mdir $(BUILD)/verilator -o oyx_tb \
+  -CFLAGS "-std=c++17 -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw"
+CXX_OPT := OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Icarus reads the PDK models whole, primitives included
 ICARUS_CELLS := $(wildcard $(STDCELL)/*RVT*.v) $(STDCELL)/empty.v
@@ -58,13 +64,22 @@ $(NETLIST):
 $(GL_BIN): $(NETLIST) $(GL_DIR)/asap7_seq.v $(MACROS) $(TB_SRCS) $(TB_HDRS) | flow
 	@echo "gl: verilating the netlist with the harness, log in $(BUILD)/verilator.log"
 	@mkdir -p $(BUILD)/verilator
+	@start=$$(date +%s); \
 	$(VERILATOR) $(VFLAGS) $(NETLIST) $(COMB_CELLS) $(GL_DIR)/asap7_seq.v $(MACROS) \
-	  $(TB_SRCS) >$(BUILD)/verilator.log 2>&1 || { tail -20 $(BUILD)/verilator.log; exit 1; }
+	  $(TB_SRCS) >$(BUILD)/verilator.log 2>&1 || { tail -20 $(BUILD)/verilator.log; exit 1; }; \
+	echo "gl: verilated in $$(( $$(date +%s) - start )) s"
+	@echo "gl: compiling the C++ with $(JOBS) jobs, log in $(BUILD)/compile.log"
+	@start=$$(date +%s); \
+	$(MAKE) -C $(BUILD)/verilator -f Voyx_top.mk -j $(JOBS) $(CXX_OPT) \
+	  >$(BUILD)/compile.log 2>&1 || { tail -20 $(BUILD)/compile.log; exit 1; }; \
+	echo "gl: compiled in $$(( $$(date +%s) - start )) s"
 
 test: $(GL_BIN)
 	@test -n "$(TEST_ARGS)" || { echo "gl: FAIL, $(TEST) is not in dv/tb/tests.txt" >&2; exit 1; }
 	@echo "gl: $(TEST) on the netlist"
-	$(GL_BIN) +test=$(TEST) $(TEST_ARGS) +verilator+rand+reset+2 | tee $(BUILD)/$(TEST).log
+	@start=$$(date +%s); \
+	$(GL_BIN) +test=$(TEST) $(TEST_ARGS) +verilator+rand+reset+2 | tee $(BUILD)/$(TEST).log; \
+	echo "gl: ran in $$(( $$(date +%s) - start )) s"
 	@grep -q "^PASS $(TEST) " $(BUILD)/$(TEST).log
 	@echo "gl: PASS, $(TEST) on the netlist"
 
