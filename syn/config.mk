@@ -7,7 +7,7 @@ OYX_UNIT ?= oyx_top
 OYX_FILELISTS ?= rtl/oyx.f
 
 export PLATFORM = asap7
-export DESIGN_NAME = $(OYX_UNIT)
+export DESIGN_NAME = $(or $(OYX_TOP),$(OYX_UNIT))
 export DESIGN_NICKNAME = $(OYX_UNIT)
 
 # Sources
@@ -31,6 +31,45 @@ endif
 ifeq ($(OYX_UNIT),oyx_eq)
 export VERILOG_TOP_PARAMS = LayersPerCycle 1
 endif
+
+# Parts of the units that stay too large at reduced size
+# A part named after a module is that module alone. A part named <unit>_rest
+# is the unit with every instance of the OYX_CUT modules removed, their pins
+# becoming ports of the part. The multiply-accumulate array of oyx_eq is cut
+# at its operand and product registers instead (OYX_CUT_REGS), and each part
+# keeps the logic that drives its OYX_KEEP outputs, a bit range giving one
+# half of the products. syn/cut.tcl does both after elaboration, so the parts
+# come from the product RTL.
+ifeq ($(OYX_UNIT),oyx_qrd_rest)
+OYX_TOP = oyx_qrd
+export OYX_CUT = oyx_qrd_lane
+export VERILOG_TOP_PARAMS = Lanes 2
+endif
+ifeq ($(OYX_UNIT),oyx_eq_rest)
+OYX_TOP = oyx_eq
+export OYX_CUT = oyx_eq_mac
+export VERILOG_TOP_PARAMS = LayersPerCycle 1
+endif
+ifneq ($(filter oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi,$(OYX_UNIT)),)
+OYX_TOP = oyx_eq_mac
+export OYX_CUT_REGS = coef_terms_q sample_terms_q k1_q k2_q k3_q
+export VERILOG_TOP_PARAMS = Layers 1
+endif
+ifeq ($(OYX_UNIT),oyx_eq_mac_rest)
+export OYX_KEEP = x_o coef_terms_q sample_terms_q
+endif
+ifeq ($(OYX_UNIT),oyx_eq_mul_lo)
+export OYX_KEEP = k1_q[131:0] k2_q[131:0] k3_q[131:0]
+endif
+ifeq ($(OYX_UNIT),oyx_eq_mul_hi)
+export OYX_KEEP = k1_q[263:132] k2_q[263:132] k3_q[263:132]
+endif
+endif
+
+# Cut the part out of its unit
+ifneq ($(OYX_CUT)$(OYX_CUT_REGS),)
+export SYNTH_BLACKBOXES = $(OYX_CUT)
+export SYNTH_CANONICALIZE_TCL = $(OYX_ROOT)/syn/cut.tcl
 endif
 
 # Synthesis

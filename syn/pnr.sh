@@ -6,25 +6,27 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 work=$root/build/pnr
 max_cells=${PNR_MAX_CELLS:-40000}
-units=${PNR_UNITS:-"oyx_regs oyx_job oyx_dma oyx_aug oyx_rsqrt oyx_qrd oyx_filt oyx_fbuf oyx_eq oyx_demap oyx_pack"}
+# oyx_qrd and oyx_eq are laid out in the parts of syn/config.mk
+units=${PNR_UNITS:-"oyx_regs oyx_job oyx_dma oyx_aug oyx_rsqrt oyx_qrd_rest oyx_qrd_lane oyx_filt
+  oyx_fbuf oyx_eq_rest oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi oyx_demap oyx_pack"}
 
 # Print the table of routed units from their reports, and fail on a unit
 # without one
 table() {
   local unit log line missing=0
-  printf '%-10s %7s %6s %8s %6s %8s %5s %9s %9s %9s %9s %s\n' unit cells macros \
+  printf '%-15s %7s %6s %8s %6s %8s %5s %9s %9s %9s %9s %s\n' unit cells macros \
     area_um2 util unrouted drc setup_wc hold_wc setup_bc hold_bc result
   for unit in $units; do
     log=$work/logs/asap7/$unit/base/pnr_report.log
     line=$(grep -h '^pnr: summary ' "$log" 2>/dev/null | tail -1 || true)
     if [ -z "$line" ]; then
-      printf '%-10s %s\n' "$unit" "no report"
+      printf '%-15s %s\n' "$unit" "no report"
       missing=1
       continue
     fi
     set -- $line
     shift 2
-    printf '%-10s %7s %6s %8s %5s%% %8s %5s %9s %9s %9s %9s %s\n' "$@"
+    printf '%-15s %7s %6s %8s %5s%% %8s %5s %9s %9s %9s %9s %s\n' "$@"
     [ "${12}" = PASS ] || missing=1
   done
   return $missing

@@ -1,0 +1,79 @@
+# Cut a unit into parts for layout
+
+set top $::env(DESIGN_NAME)
+
+proc port_names {top direction} {
+  set names {}
+  foreach object [tee -q -s result.string select -list $top/$direction:*] {
+    lappend names [string range $object [string length $top/] end]
+  }
+  return $names
+}
+
+# Replace every instance of a cut module by ports of the part
+# The inputs of the instance become outputs of the part and its outputs
+# inputs. The instance is renamed first so that the new ports get plain names.
+# Its clock and reset are left out, because the part has its own.
+foreach module [env_var_or_empty OYX_CUT] {
+  set cells [tee -q -s result.string select -list $top/t:$module $top/t:\$paramod\\$module\\*]
+  if {[llength $cells] == 0} {
+    error "cut: $top has no instance of $module"
+  }
+  foreach cell $cells {
+    set old [string range $cell [string length $top/] end]
+    regsub -all {[^A-Za-z0-9_]+} $old _ name
+    set name [string trim $name _]
+    if {$name ne $old} {
+      yosys cd $top
+      yosys rename $old $name
+      yosys cd ..
+    }
+    puts "cut: $top/$old ($module) becomes ports ${name}_*"
+    expose -evert -sep _ $top/c:$name
+    delete -port $top/w:${name}_clk_i $top/w:${name}_rst_ni
+  }
+}
+
+# Cut at registers and keep the logic that drives the listed outputs
+# Each cut register drives an output of its own name and its loads read an
+# input with the suffix _i. Logic that no kept output needs is removed, and
+# so are the inputs left without loads.
+set registers [env_var_or_empty OYX_CUT_REGS]
+if {[llength $registers] > 0} {
+  foreach register $registers {
+    if {[llength [tee -q -s result.string select -list $top/w:$register]] != 1} {
+      error "cut: $top has no register $register"
+    }
+    expose -cut -sep _ $top/w:$register
+  }
+  # Give a kept bit range an output of its own, named after its bits
+  set keep {}
+  foreach item $::env(OYX_KEEP) {
+    if {[regexp {^(\w+)\[(\d+):(\d+)\]$} $item -> port msb lsb]} {
+      set slice ${port}_${msb}_$lsb
+      yosys cd $top
+      add -output $slice [expr {$msb - $lsb + 1}]
+      connect -set $slice "$port\[$msb:$lsb\]"
+      yosys cd ..
+      lappend keep $slice
+    } else {
+      lappend keep $item
+    }
+  }
+  foreach port [port_names $top o] {
+    if {$port ni $keep} {
+      delete -port $top/w:$port
+    }
+  }
+  opt_clean -purge
+  foreach port [port_names $top i] {
+    set count [tee -q -s result.string select -count $top/w:$port %co1]
+    if {$port ni {clk_i rst_ni} && [scan $count %d] == 1} {
+      puts "cut: $top/$port has no load in this part"
+      delete -port $top/w:$port
+    }
+  }
+  opt_clean -purge
+  puts "cut: $top keeps outputs [port_names $top o]"
+  puts "cut: $top keeps inputs [port_names $top i]"
+}
