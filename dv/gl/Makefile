@@ -9,6 +9,7 @@ JOBS ?= $(shell nproc)
 NETLIST ?= $(ROOT)/build/syn/results/asap7/oyx_top/base/1_2_yosys.v
 TEST ?= job_2x2_qpsk_start
 VERILATOR ?= verilator
+YOSYS ?= yosys
 IVERILOG ?= iverilog
 VVP ?= vvp
 
@@ -22,6 +23,7 @@ MACROS := $(wildcard $(ROOT)/rtl/macros/*.sv)
 TB_SRCS := $(filter-out %/model_dut.cpp,$(wildcard $(TB_DIR)/*.cpp)) $(MODEL_DIR)/oyx_model.cpp
 TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/oyx_model.h $(ROOT)/sw/oyx_regs.h
 GL_BIN := $(BUILD)/verilator/oyx_tb
+FLAT := $(BUILD)/oyx_top_flat.v
 TEST_ARGS = $(shell awk '$$1 == "$(TEST)" { $$1 = ""; print; exit }' $(TB_DIR)/tests.txt)
 
 # Combinational cells come from the PDK. Defining the guards of its
@@ -31,12 +33,23 @@ UDP_GUARDS := altos_latch_ altos_latch_r_ altos_latch_s_ altos_latch_sr_0 altos_
   altos_dff_ altos_dff_err_ altos_dff_r_ altos_dff_r_err_ altos_dff_s_ altos_dff_s_err_ \
   altos_dff_sr_0 altos_dff_sr_1 altos_dff_sr_err_
 
+MACRO_LIBS := $(foreach m,64x64 128x64 32x46,$(FLOW_HOME)/platforms/asap7/lib/NLDM/fakeregfile_$(m).lib)
+
+# Flatten the cells into their gates
+# Verilator inlines cell instances in a time that grows much faster than
+# their number (ten times as long for twice the cells of oyx_demap), so Yosys
+# replaces every cell of the netlist by the gates of its model first. Yosys
+# cannot read the specify blocks of the PDK models, which are dropped.
+YOSYS_SCRIPT = read_verilog $(addprefix -D_udp_def_,$(UDP_GUARDS)) \
+  $(addprefix $(BUILD)/cells/,$(notdir $(COMB_CELLS))) $(GL_DIR)/asap7_seq.v; \
+  read_liberty -lib $(MACRO_LIBS); read_verilog $(NETLIST); hierarchy -check -top oyx_top; \
+  proc; flatten; opt_clean -purge; write_verilog -noattr $(FLAT)
+
 # Build for compile time, because the netlist has about half a million cells.
 # At -O1 the C++ of a 38,000-cell unit took four times as long to compile as
 # at -O0, and the test runs only a few thousand cycles. Small files and
 # functions let every core compile.
 VFLAGS := --cc --exe --top-module oyx_top \
-  $(addprefix +define+_udp_def_,$(UDP_GUARDS)) \
   --x-initial unique --x-assign unique --no-timing --no-assert \
   --output-split 20000 --output-split-cfuncs 5000 \
   -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN -Wno-TIMESCALEMOD \
@@ -61,11 +74,22 @@ $(NETLIST):
 	@exit 1
 
 # Top-level test on the netlist in Verilator
-$(GL_BIN): $(NETLIST) $(GL_DIR)/asap7_seq.v $(MACROS) $(TB_SRCS) $(TB_HDRS) | flow
+$(FLAT): $(NETLIST) $(GL_DIR)/asap7_seq.v | flow
+	@echo "gl: flattening the netlist in Yosys, log in $(BUILD)/yosys.log"
+	@mkdir -p $(BUILD)/cells
+	@for cell in $(COMB_CELLS); do \
+	  sed '/^\s*specify/,/^\s*endspecify/d' $$cell >$(BUILD)/cells/$$(basename $$cell); \
+	done
+	@start=$$(date +%s); \
+	$(YOSYS) -q -l $(BUILD)/yosys.log -p "$(YOSYS_SCRIPT)" >/dev/null 2>&1 || \
+	  { tail -20 $(BUILD)/yosys.log; exit 1; }; \
+	echo "gl: flattened in $$(( $$(date +%s) - start )) s"
+
+$(GL_BIN): $(FLAT) $(MACROS) $(TB_SRCS) $(TB_HDRS)
 	@echo "gl: verilating the netlist with the harness, log in $(BUILD)/verilator.log"
 	@mkdir -p $(BUILD)/verilator
 	@start=$$(date +%s); \
-	$(VERILATOR) $(VFLAGS) $(NETLIST) $(COMB_CELLS) $(GL_DIR)/asap7_seq.v $(MACROS) \
+	$(VERILATOR) $(VFLAGS) $(FLAT) $(MACROS) \
 	  $(TB_SRCS) >$(BUILD)/verilator.log 2>&1 || { tail -20 $(BUILD)/verilator.log; exit 1; }; \
 	echo "gl: verilated in $$(( $$(date +%s) - start )) s"
 	@echo "gl: compiling the C++ with $(JOBS) jobs, log in $(BUILD)/compile.log"
