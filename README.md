@@ -129,10 +129,10 @@ memory and every completion record with the model.
 | Cover points of the test plan | all | 123 of 123 reachable points hit, 12 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 14 of 14: 9 unbounded proofs (k-induction), 5 covers at depth 24 to 48 | make formal |
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 31 rows: 29 killed, 1 proved equivalent by eqy, 1 waived | make mutants |
-| Whole block synthesized, worst setup slack at WC before placement | no negative slack | +158 ps, TNS 0 (before the last oyx_regs changes) | make synth |
-| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 11 | 7 of 11 pass, 4 not routed (table below, known issue) | make pnr |
+| Whole block synthesized, worst setup slack at WC before placement | no negative slack | +82 ps, TNS 0 (before the three-multiplier QR lanes) | make synth |
+| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 11 | 8 of 11 pass, oyx_aug not routed, oyx_qrd and oyx_eq split into parts that are not yet laid out (table below, known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
-| Netlist runs job_2x2_qpsk_start | pass | not run to its end (known issue) | make gl-test |
+| Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
 
 make accuracy runs 2,000 channels on a fixed seed and 500 more with a 20 dB
 layer power spread. The symbol error is taken over the 2,000, and the LLR and
@@ -170,17 +170,22 @@ the Lanes parameter at its default.
 | oyx_demap | 38,300 | 4,544 um2 | none | +445 ps |
 | oyx_pack | 13,493 | 1,754 um2 | none | +1,018 ps |
 
-The whole block synthesized flat by make synth has 507,076 standard cells
-on 65,261 um2 and 33 register file macros on 6,375 um2, 71,637 um2 in all.
-Its worst setup slack at WC before placement is +158 ps (a demapper product
-into its LLR window register), and no endpoint fails, so TNS is 0. The run
-took 65 minutes with a peak of 2.2 GB. It was made before the two small
-changes to oyx_regs that this release also carries, and was not repeated.
+The whole block synthesized flat by make synth has 504,447 standard cells
+on 64,999 um2 and 33 register file macros on 6,375 um2, 71,374 um2 in all.
+Its worst setup slack at WC before placement is +82 ps (an antenna pair sum
+into the accumulator of the equalizer MAC array), and no endpoint fails, so
+TNS is 0. The run took 98 minutes, 91 of them in synthesis, with a peak of
+2.6 GB in the timing report, on a machine shared with other jobs. It was made
+on the release RTL before the QR lanes moved to three real multipliers.
 
-The synthesized netlist of the whole block leaves reset from unknown state
-with every control output known (make gl-reset, Icarus, 203 cycles). The
-top-level test on the netlist (make gl-test) has not been run to its end
-(see Known issues).
+The synthesized netlist of the whole block runs job_2x2_qpsk_start to a pass
+in 2,293 cycles (make gl-test), and leaves reset from unknown state with
+every control output known (make gl-reset, Icarus, 203 cycles). make gl-test
+has Yosys replace every cell by the gates of its PDK model before Verilator
+reads the netlist, because Verilator inlines cell instances in a time that
+grows much faster than their number. On this netlist the flattening took
+6 minutes with a peak of 8.6 GB, Verilator 12 minutes, the C++ at -O0 on
+8 cores 2.5 minutes and the test 14 seconds, 21 minutes in all.
 
 The RAMs use 106,496 of the 124,160 bits placed in macros (make elab lists
 33 macros). The H and noise staging of oyx_aug needs 36 of its 64 rows,
@@ -192,8 +197,26 @@ and the write buffer use every bit.
 
 make pnr lays out oyx_qrd with two lanes (N up to 2) and oyx_eq with one
 layer per cycle, because the product sizes are far beyond what routes in the
-memory of one machine. Even so, they stay above what routes here (see Known
-issues). The units routed, each by `PNR_UNITS=<unit> make pnr`:
+memory of one machine. Even so, they stay above the 40,000 cells that make
+pnr accepts, so they are laid out in parts. You select a part like a unit
+(`PNR_UNITS=oyx_eq_mul_lo make pnr`), syn/config.mk gives its parameters,
+and syn/cut.tcl cuts it out of its unit after elaboration, so every part
+comes from the product RTL. A part ending in _rest is its unit with the
+listed submodules removed, and their pins become ports of the part. The MAC
+array oyx_eq_mac is cut at its operand registers (coef_terms_q,
+sample_terms_q) and product registers (k1_q, k2_q, k3_q). Each part gets the
+port budgets of syn/constraint.sdc like a unit, so a path that crosses a cut
+is given 20% of the period outside the part on each side.
+
+| Unit | Parts | Cells at synthesis | Not in any part |
+|---|---|---|---|
+| oyx_qrd, two lanes | oyx_qrd_rest (sequencer, store, pivot chain), oyx_qrd_lane (lane 0) | 14,607 and 18,742 | lane 1, the same module with Index 1 |
+| oyx_eq, one layer per cycle | oyx_eq_rest (control, IQ buffer, output FIFO), oyx_eq_mac_rest (sample selection, operand sums, adder tree, scaling), oyx_eq_mul_lo and oyx_eq_mul_hi (the 24 multipliers with their product registers, half of the antennas each) | 12,592, 13,220, 22,517 and 22,517 | nothing |
+
+Cells are counted by the synthesis step of `PNR_UNITS=<part> make pnr`, and
+syn/synth_report.tcl run on that synthesis finds every part meeting the
+clock at WC before placement (worst setup slack +472 ps, in each half of the
+multipliers). The units routed, each by `PNR_UNITS=<unit> make pnr`:
 
 | Unit | Cells | Area | Utilization | Setup WC / BC | Hold WC / BC | Result |
 |---|---|---|---|---|---|---|
@@ -203,6 +226,7 @@ issues). The units routed, each by `PNR_UNITS=<unit> make pnr`:
 | oyx_rsqrt | 20,627 | 2,709 um2 | 40.4% | +880 / +1,480 ps | +57.5 / +29.6 ps | routed, no DRC, pass |
 | oyx_filt | 32,564 | 4,805 um2 | 43.0% | +773 / +1,439 ps | +50.8 / +11.8 ps | routed, no DRC, pass |
 | oyx_fbuf | 8,058 | 2,323 um2 | 45.7% | +1,104 / +1,644 ps | +40.6 / +41.0 ps | routed, no DRC, pass |
+| oyx_demap | 36,810 | 4,500 um2 | 39.7% | +373 / +1,318 ps | +67.0 / +32.0 ps | routed, no DRC, pass |
 | oyx_pack | 13,849 | 1,821 um2 | 41.8% | +838 / +1,426 ps | +31.6 / +40.2 ps | routed, no DRC, pass |
 
 Cells and area include the macros, the clock tree and the buffers added by
@@ -210,27 +234,25 @@ the flow. oyx_rsqrt and oyx_fbuf were routed on the release sources of those
 units with the earlier SDC, which did not yet add the 100 ps to the minimum
 delay of unit inputs, and so did oyx_job, oyx_pack and oyx_filt. A layout
 that meets hold under the earlier SDC also meets it under the current one,
-because only those minimum delays changed.
+because only those minimum delays changed. oyx_demap was routed on the
+release RTL with the current SDC. Its route step took 108 minutes with a
+peak of 11.6 GB, with 4 router threads (PNR_CORES=4).
 
 ## Known issues
 
 Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
-- make pnr does not pass, because four units are not routed. oyx_qrd at two
-  lanes (58,351 cells) and oyx_eq at one layer per cycle (66,296 cells) are
-  over the 40,000-cell limit of make pnr (`PNR_UNITS=<unit> make pnr` stops
-  after synthesis), because routing takes about 10 GB for 30,000 cells here.
-  About 37,000 cells of oyx_qrd sit outside its lanes, so even one lane stays
-  over the limit. oyx_demap and oyx_aug were placed and given their clock
-  trees, with no negative slack at WC after CTS (setup +383 and +320 ps, hold
-  +20.2 and +20.0 ps with the 20 ps hold margin, from the CTS step of make
-  pnr), but have not been routed, because a route of this size takes 2 to 3
-  hours here.
-- make gl-test has not passed: Verilator had not finished building the
-  507,076-cell netlist after 30 minutes in one run and 40 minutes in a
-  second, and was stopped to leave the memory to the layouts. make gl-reset
-  passes on the same netlist.
+- make pnr does not pass, because oyx_aug and the parts of oyx_qrd and
+  oyx_eq are not routed. oyx_qrd at two lanes (58,351 cells with the earlier
+  four-multiplier lanes) and oyx_eq at one layer per cycle (66,296 cells) are
+  over the 40,000-cell limit of make
+  pnr, because routing takes about 10 GB for 30,000 cells here, so they are
+  split into the six parts of the table above. Each part is within the limit
+  and meets the clock at WC before placement, but none has been laid out.
+  oyx_aug was placed and given its clock tree with no negative slack at WC
+  after CTS (setup +320 ps, hold +20.0 ps with the 20 ps hold margin), but
+  has not been routed, because a route of this size takes about 2 hours here.
 - make accuracy (d): 3 of 889,509 LLRs whose floating-point LLR is at least
   1 unit are output as zero (256-QAM, 20 to 30 dB SINR, 3 of 44,037 there),
   because the 8 fraction bits of the equalized symbol give about 3 LLR units
