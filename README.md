@@ -246,9 +246,9 @@ reason.
 - make pnr does not pass, because oyx_aug and the parts of oyx_qrd and
   oyx_eq are not routed. oyx_qrd at two lanes (58,351 cells with the earlier
   four-multiplier lanes) and oyx_eq at one layer per cycle (66,296 cells) are
-  over the 40,000-cell limit of make
-  pnr, because routing takes about 10 GB for 30,000 cells here, so they are
-  split into the six parts of the table above. Each part is within the limit
+  over the 40,000-cell limit of make pnr, because routing takes about 10 GB
+  for 30,000 cells here, so they are split into the six parts of the table
+  above. Each part is within the limit
   and meets the clock at WC before placement, but none has been laid out.
   oyx_aug was placed and given its clock tree with no negative slack at WC
   after CTS (setup +320 ps, hold +20.0 ps with the 20 ps hold margin), but
