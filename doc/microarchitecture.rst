@@ -642,8 +642,9 @@ the previous pass 1 ended, because the lanes share their accumulators.
 The Lanes parameter of oyx_qrd sets the number of lanes and the width of the
 register file, and its default of 8 is the product. A build with fewer lanes
 takes jobs with N up to Lanes only, and the columns without a lane read as
-zero. make pnr lays out oyx_qrd with Lanes = 2, which syn/config.mk sets for
-that unit. At the top level you set it through the QrdLanes parameter of
+zero. make pnr lays out oyx_qrd with Lanes = 2, which syn/config.mk sets
+for its parts (oyx_qrd_rest and one oyx_qrd_lane, laid out apart because
+the whole unit is over the 40,000-cell limit even at two lanes). At the top level you set it through the QrdLanes parameter of
 oyx_top, which reaches only oyx_qrd. make -C dv/unit/qrd test LANES=4 runs
 the unit testbench on a four-lane build with N limited to 4, and make test
 runs it with LANES=2.
@@ -1034,10 +1035,10 @@ results are bit-exact, and an RE takes N cycles instead of ceil(N/2).
    * - Synthesis of oyx_eq alone
      - SYNTH_UNIT=oyx_eq VERILOG_TOP_PARAMS="LayersPerCycle 1" make synth
    * - Layout of oyx_eq
-     - PNR_UNITS=oyx_eq PNR_MAX_CELLS=70000 make pnr
+     - PNR_UNITS="oyx_eq_rest oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi" make pnr
 
-make pnr sets LayersPerCycle to 1 for oyx_eq in syn/config.mk, and make
-synth keeps the product size unless VERILOG_TOP_PARAMS is given.
+make pnr sets LayersPerCycle to 1 for the parts of oyx_eq in syn/config.mk,
+and make synth keeps the product size unless VERILOG_TOP_PARAMS is given.
 
 make synth with SYNTH_UNIT=oyx_eq gives the figures below at the slow
 corner before placement. The four IQ buffer macros (1,124 um2) are not in
@@ -1059,8 +1060,8 @@ the cell area.
      - 8,771
      - +792
 
-The reduced equalizer is above the default 40,000-cell limit of make pnr,
-so its layout setting raises PNR_MAX_CELLS. The sample select, the output
+The reduced equalizer is above the 40,000-cell limit of make pnr, so it is
+laid out as the four parts that the README lists. The sample select, the output
 FIFO and the item pipeline do not shrink with either setting.
 
 On the reduced harness, 41 of the 42 tests of the top, wide, corner,
