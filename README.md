@@ -144,7 +144,8 @@ memory and every completion record with the model.
 | Cover points of the test plan | all | 136 of 136 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 37 rows: 34 killed, 1 proved equivalent by eqy, 2 waived | make mutants |
-| Whole block synthesized, worst setup slack at WC before placement | no negative slack | +82 ps, TNS 0 (release RTL, before IRC and the three-multiplier QR lanes) | make synth |
+| Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
+| oyx_wht standard-cell area against the block's | at most 10% | 17.7% (13,354 of 75,574 um2, known issue) | make synth |
 | Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 8 of 12 pass, oyx_aug and oyx_wht not routed, oyx_qrd and oyx_eq split into parts that are not yet laid out (table below, known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
@@ -190,14 +191,16 @@ module, and were not synthesized again.
 | oyx_pack | 13,493 | 1,754 um2 | none | +1,018 ps |
 | oyx_wht | 106,647 | 13,354 um2 | 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2) | +171 ps |
 
-The whole block synthesized flat by make synth has 504,447 standard cells
-on 64,999 um2 and 33 register file macros on 6,375 um2, 71,374 um2 in all.
-Its worst setup slack at WC before placement is +82 ps (an antenna pair sum
-into the accumulator of the equalizer MAC array), and no endpoint fails, so
-TNS is 0. The run took 98 minutes, 91 of them in synthesis, with a peak of
-2.6 GB in the timing report, on a machine shared with other jobs. It was made
-on the release RTL, before IRC and before the QR lanes moved to three real
-multipliers.
+The whole block synthesized flat by make synth has 587,256 standard cells
+on 75,574 um2 and 55 register file macros on 9,159 um2, 84,732 um2 in all.
+Its worst setup slack at WC before placement is +18 ps (a QR lane product
+into its accumulator), and no endpoint fails, so TNS is 0. Synthesis took
+68 minutes with a peak of 2.7 GB, on a machine shared with other jobs. It
+was run on the IRC RTL before the last two changes of oyx_wht (one held bank
+done in the fold, and a factor assertion qualified by its issue), which do
+not change its size noticeably. On the release RTL, before IRC and the
+three-multiplier QR lanes, the same run gave 504,447 cells on 64,999 um2 and
++82 ps.
 
 The synthesized netlist of the whole block runs job_2x2_qpsk_start to a pass
 in 2,293 cycles (make gl-test), and leaves reset from unknown state with
@@ -266,8 +269,8 @@ Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
 - oyx_wht's standard-cell area is 13,354 um2 (`SYNTH_UNIT=oyx_wht make
-  synth`), 17.4% of the 76,942 um2 that the eleven units and oyx_wht take
-  together when synthesized alone, against a target of at most 10%. Most of
+  synth`), 17.7% of the block's 75,574 um2 (make synth), against a target
+  of at most 10%. Most of
   it is the four-lane MAC array of twelve real multipliers and its
   accumulators, the factor's L store of 1,344 flops and its wide sums, and
   the fold and staging registers. The factor was cut from 4,216 to 3,520
