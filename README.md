@@ -196,9 +196,9 @@ on 75,574 um2 and 55 register file macros on 9,159 um2, 84,732 um2 in all.
 Its worst setup slack at WC before placement is +18 ps (a QR lane product
 into its accumulator), and no endpoint fails, so TNS is 0. Synthesis took
 68 minutes with a peak of 2.7 GB, on a machine shared with other jobs. It
-was run on the IRC RTL before the last two changes of oyx_wht (one held bank
-done in the fold, and a factor assertion qualified by its issue), which do
-not change its size noticeably. On the release RTL, before IRC and the
+was run on the IRC RTL before the last two changes of oyx_wht: the fold now
+holds one bank done instead of two, which removes a few flops, and a factor
+assertion moved, which synthesis does not see. On the release RTL, before IRC and the
 three-multiplier QR lanes, the same run gave 504,447 cells on 64,999 um2 and
 +82 ps.
 
