@@ -174,7 +174,9 @@ accumulator. With four multipliers, the previous RTL of its files gave
 202,901 cells on 25,506 um2 and +219 ps in make synth. oyx_dma, oyx_eq,
 oyx_demap and oyx_pack were synthesized before their AXI channels, slot
 counters and item fields were moved into shared structs and a shared
-module, and were not synthesized again.
+module, and were not synthesized again. The figures of oyx_job, oyx_dma,
+oyx_aug, oyx_qrd, oyx_filt and oyx_regs are from before IRC carried the W
+slot through them. The whole-block figures below include every change.
 
 | Unit | Cells | Cell area | Macros | Worst setup slack at WC |
 |---|---|---|---|---|
@@ -261,7 +263,10 @@ delay of unit inputs, and so did oyx_job, oyx_pack and oyx_filt. A layout
 that meets hold under the earlier SDC also meets it under the current one,
 because only those minimum delays changed. oyx_demap was routed on the
 release RTL with the current SDC. Its route step took 108 minutes with a
-peak of 11.6 GB, with 4 router threads (PNR_CORES=4).
+peak of 11.6 GB, with 4 router threads (PNR_CORES=4). Every layout of the
+table is of the release RTL. Since then IRC added the W slot to oyx_job,
+oyx_dma, oyx_regs and oyx_filt, and oyx_dma took the shared AXI structs and
+slot counters, and these units were not laid out again.
 
 ## Known issues
 
