@@ -221,6 +221,11 @@ All registers are 32 bits wide. Offsets are byte offsets on the APB port.
      - WO
      - 
      - Push the descriptor in the window
+   * - 0x090 to 0x09C
+     - DESC16 to DESC19
+     - WO
+     - 
+     - Descriptor window, interpolation weights
    * - 0x0C0 to 0x0DC
      - CMPL0 to CMPL7
      - RO
@@ -344,20 +349,20 @@ lost.
 Descriptors
 -----------
 
-A descriptor is 16 words. You write it into DESC0 to DESC15 in any order and
+A descriptor is 20 words. You write it into DESC0 to DESC19 in any order and
 then write any value to DESC_PUSH, which copies the whole window into the
 queue. The window keeps its contents after a push, so for a descriptor that
 differs from the previous one in a few words you only write those words.
 
-The copy takes the 8 cycles that follow the access phase of the push and takes
-two words per cycle, DESC0 and DESC1 in the first cycle and DESC14 and DESC15
-in the eighth. A write to DESCn completes no earlier than the cycle that
-copies DESCn, and the next push completes no earlier than the eighth cycle.
+The copy takes the 10 cycles that follow the access phase of the push and takes
+two words per cycle, DESC0 and DESC1 in the first cycle and DESC18 and DESC19
+in the tenth. A write to DESCn completes no earlier than the cycle that
+copies DESCn, and the next push completes no earlier than the tenth cycle.
 Until then apb_pready_o is held low in the access phase of that transfer. A
 write that completes in the cycle that copies its word does not change the
-descriptor being pushed. A push issued right after the previous one gets 6
+descriptor being pushed. A push issued right after the previous one gets 8
 wait states, which is the most that any transfer gets. If you write DESC0 to
-DESC15 in order after a push, no write waits. A transfer refused with PSLVERR
+DESC19 in order after a push, no write waits. A transfer refused with PSLVERR
 and a window write ignored because the queue is full never wait.
 
 .. list-table::
@@ -400,9 +405,14 @@ and a window write ignored because the queue is full never wait.
      - IRC
      - 0 for MMSE, 1 for interference-rejection combining
    * - 1
+     - 18
+     - INTERP
+     - 1 to interpolate the filter of each data symbol between the two
+       occasions, allowed only with TWO_OCC
+   * - 1
      - 23:20
      - SPLIT
-     - 0 with one occasion, 1 to S-1 with two
+     - 0 with one occasion, 1 to S-1 with two, ignored with INTERP
    * - 2
      - 8:0
      - PRB_START
@@ -463,8 +473,12 @@ and a window write ignored because the queue is full never wait.
      - 31:0
      - SINR_PRB_STRIDE
      - multiple of 32
+   * - 16 to 19
+     - 8 (s mod 4) + 7 to 8 (s mod 4)
+     - WEIGHT[s], in word 16 + s / 4, for s from 0 to 13
+     - 0 to 128 for s below S with INTERP, ignored otherwise
 
-Bits not listed are reserved and ignored. A descriptor that breaks any rule
+Bits not listed are reserved and ignored, bits 31:16 of word 19 among them. A descriptor that breaks any rule
 in the table is invalid. Every alignment rule is checked, including
 H_OCC_STRIDE with one occasion. An invalid descriptor touches no memory and
 completes, in order, with status INVALID_DESCRIPTOR. Address arithmetic wraps
@@ -473,6 +487,25 @@ modulo 2^32.
 The job covers PRBs PRB_START to PRB_START + PRB_COUNT - 1. Data symbol s
 (0 to S-1) uses the filter of occasion 0 when s is below SPLIT, and of
 occasion 1 otherwise. With one occasion every symbol uses occasion 0.
+
+With INTERP set, data symbol s uses a mix of the filters of both occasions of
+its PRB, in which occasion 1 has the share WEIGHT[s] / 128. A weight of 0
+gives exactly the filter of occasion 0 and a weight of 128 exactly that of
+occasion 1, so a job whose weights are 0 below some index and 128 from it on
+writes the same memory as the job with that SPLIT. The microarchitecture
+document, section Arithmetic, gives the mix bit for bit. SINR reports,
+record counts and task flags stay per occasion. Words 16 to 19 are copied and
+kept like every other word when INTERP is clear.
+
+You derive the weights from the positions of the DMRS and data symbols in the
+slot. With the two occasions at symbols t0 and t1 and data symbol s at t, a
+linear interpolation takes WEIGHT[s] = round(128 (t - t0) / (t1 - t0)),
+limited to 0 to 128, so symbols outside the two occasions keep the filter of
+the nearer one. Any DMRS pattern with two occasions works the same way,
+double-symbol DMRS included. For example, with DMRS at slot symbols 2 and 11
+and the 12 data symbols at 0, 1, 3 to 10, 12 and 13, the weights are 0, 0,
+14, 28, 43, 57, 71, 85, 100, 114, 128 and 128, and words 16 to 19 are
+0x1C0E0000, 0x5547392B, 0x80807264 and 0.
 
 Jobs
 ----

@@ -195,6 +195,35 @@ estimate of a layer at -20 dB SINR spreads over about 10 times the
 constellation. A narrower range saturates such layers and their error
 dominates the mean symbol error.
 
+Filter interpolation
+~~~~~~~~~~~~~~~~~~~~
+
+Without INTERP, every data symbol takes the row, the exponent X and the
+weight (wm, we) of one task as they are stored, chosen by SPLIT. With
+INTERP, data symbol s takes a = WEIGHT[s] and the two tasks of its PRB, task
+0 (occasion 0) and task 1 (occasion 1). Each layer k gets:
+
+1. For a = 0 the row, exponent and weight of task 0, and for a = 128 those
+   of task 1, unchanged.
+2. For 0 < a < 128, a layer that is dead (see Per-layer values and filter
+   rows) in either task gets a zero row, exponent 0 and weight 0.
+3. Otherwise, let Z0 = X0 and Z1 = X1, except that a row whose mantissas
+   are all zero takes the exponent of the other row. The row exponent is
+   X = max(Z0, Z1). Each mantissa part of task t is aligned to it as
+   m't = rnd(mt, X - Zt), and the entry is rnd(128 m'0 + a (m'1 - m'0), 7).
+   The entry is a convex mix of two 16-bit values and needs no saturation.
+   The mixed row is not normalized again, so a row whose two tasks nearly
+   cancel keeps fewer significant bits.
+4. The weight: wt = 2^15 + the stored mantissa when wet is not 0, and wt = 0
+   when it is. E = max(we0, we1). If E = 0 the weight is zero. Otherwise
+   w't = rnd(wt, E - wet) and v = 128 w'0 + a (w'1 - w'0). If v = 0 the
+   weight is zero. Otherwise, with L = bitlen(v), we = E + L - 23, and if
+   we < 1 the weight is zero, else wm = floor(v 2^(16-L)).
+
+The mixed weight wm 2^(we - 33) is the mix of the two weights, truncated to
+16 bits. The equalizer and the demapper then use the symbol's row, exponent
+and weight exactly as they use a stored one.
+
 Demapper
 ~~~~~~~~
 

@@ -69,9 +69,10 @@ module oyx_fbuf
     floored_d  = floored_q;
 
     if (wr_valid_i) begin
-      info_d[wr_i.bank][wr_i.task_idx][wr_i.layer] = wr_i.info;
-      singular_d[wr_i.bank][wr_i.task_idx]         = wr_i.singular;
-      floored_d[wr_i.bank][wr_i.task_idx]          = wr_i.floored;
+      info_d[wr_i.bank][wr_i.task_idx][wr_i.layer]      = wr_i.info;
+      info_d[wr_i.bank][wr_i.task_idx][wr_i.layer].zero = (wr_i.row == '0);
+      singular_d[wr_i.bank][wr_i.task_idx]              = wr_i.singular;
+      floored_d[wr_i.bank][wr_i.task_idx]               = wr_i.floored;
     end
 
     if (clear_i) begin

@@ -313,17 +313,18 @@ module oyx_filt_row
   end
 
   always_comb begin
-    wr_d          = '0;
-    wr_d.bank     = bank_q;
-    wr_d.task_idx = done_layer.info.task_idx;
-    wr_d.layer    = done_layer.info.layer;
-    wr_d.row      = row_d;
-    wr_d.singular = done_layer.info.singular;
-    wr_d.floored  = done_layer.info.floored;
-    wr_d.w        = done_layer.info.w;
-    wr_d.occ      = done_layer.info.occ;
-    wr_d.w_last   = done_layer.info.w_last;
-    wr_d.killed   = done_layer.info.killed;
+    wr_d           = '0;
+    wr_d.bank      = bank_q;
+    wr_d.task_idx  = done_layer.info.task_idx;
+    wr_d.layer     = done_layer.info.layer;
+    wr_d.row       = row_d;
+    wr_d.singular  = done_layer.info.singular;
+    wr_d.floored   = done_layer.info.floored;
+    wr_d.w         = done_layer.info.w;
+    wr_d.occ       = done_layer.info.occ;
+    wr_d.w_last    = done_layer.info.w_last;
+    wr_d.killed    = done_layer.info.killed;
+    wr_d.info.dead = done_layer.dead;
     if (!done_layer.dead) begin
       wr_d.info.weight = done_layer.weight;
       wr_d.info.report = done_layer.report;

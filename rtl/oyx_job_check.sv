@@ -17,6 +17,7 @@ module oyx_job_check
   logic qm_ok;
   logic symbols_ok;
   logic split_ok;
+  logic interp_ok;
   logic prb_ok;
   logic align_ok;
   logic cov_align_ok;
@@ -32,6 +33,7 @@ module oyx_job_check
     ctx_o.s = words_i[1][15:12];
     ctx_o.two_occ = words_i[1][16];
     ctx_o.irc = words_i[1][17];
+    ctx_o.interp = words_i[1][18];
     ctx_o.split = words_i[1][23:20];
     ctx_o.prb_start = words_i[2][8:0];
     ctx_o.prb_count = words_i[2][24:16];
@@ -48,6 +50,9 @@ module oyx_job_check
     ctx_o.llr_prb_stride = words_i[13];
     ctx_o.sinr_base = words_i[14];
     ctx_o.sinr_prb_stride = words_i[15];
+    for (int s = 0; s < MaxSym; s++) begin
+      ctx_o.interp_weight[s] = words_i[16+s/4][8*(s%4)+:InterpWeightW];
+    end
   end
 
   // Check ranges
@@ -56,8 +61,20 @@ module oyx_job_check
   assign qm_ok = (ctx_o.qm == 4'd2) || (ctx_o.qm == 4'd4) || (ctx_o.qm == 4'd6)
       || (ctx_o.qm == 4'd8);
   assign symbols_ok = (ctx_o.s != '0) && (ctx_o.s <= SymW'(MaxSym));
-  assign split_ok = ctx_o.two_occ ? ((ctx_o.split != '0) && (ctx_o.split < ctx_o.s))
-                                  : (ctx_o.split == '0);
+  assign split_ok = ctx_o.interp || (ctx_o.two_occ ? ((ctx_o.split != '0) && (ctx_o.split < ctx_o.s))
+                                                    : (ctx_o.split == '0));
+
+  // Interpolate only between two occasions, with weights of at most one for
+  // the symbols of the job
+  always_comb begin
+    interp_ok = !ctx_o.interp || ctx_o.two_occ;
+    for (int s = 0; s < MaxSym; s++) begin
+      if (ctx_o.interp && (SymW'(s) < ctx_o.s)
+          && (ctx_o.interp_weight[s] > InterpWeightW'(InterpOne))) begin
+        interp_ok = 1'b0;
+      end
+    end
+  end
   assign prb_end = {1'b0, ctx_o.prb_start} + {1'b0, ctx_o.prb_count};
   assign prb_ok = (ctx_o.prb_count != '0) && (prb_end <= (PrbW + 1)'(NumPrb));
 
@@ -80,7 +97,7 @@ module oyx_job_check
   assign cov_align_ok = !ctx_o.irc || ((ctx_o.noise_base[BeatAlignW-1:0] == '0)
       && (ctx_o.noise_prb_stride[BeatAlignW-1:0] == '0));
 
-  assign valid_o = shape_ok && qm_ok && symbols_ok && split_ok && prb_ok && align_ok
-      && cov_align_ok;
+  assign valid_o = shape_ok && qm_ok && symbols_ok && split_ok && interp_ok && prb_ok
+      && align_ok && cov_align_ok;
 
 endmodule

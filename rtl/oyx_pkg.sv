@@ -24,7 +24,7 @@ package oyx_pkg;
   localparam int unsigned QueueDepth = 16;
   localparam int unsigned QueueW = 4;
   localparam int unsigned LevelW = 5;
-  localparam int unsigned DescWords = 16;
+  localparam int unsigned DescWords = 20;
   localparam int unsigned CmplWords = 8;
 
   // Bus widths
@@ -148,6 +148,7 @@ package oyx_pkg;
   localparam logic [ApbAddrW-1:0] RegPerfEqBusy = 12'h028;
   localparam logic [ApbAddrW-1:0] RegDescBase = 12'h040;
   localparam logic [ApbAddrW-1:0] RegDescPush = 12'h080;
+  localparam logic [ApbAddrW-1:0] RegDescHighBase = 12'h090;
   localparam logic [ApbAddrW-1:0] RegCmplBase = 12'h0C0;
   localparam logic [ApbAddrW-1:0] RegCmplPop = 12'h0E0;
 
@@ -187,6 +188,10 @@ package oyx_pkg;
     logic flushed;
   } desc_entry_t;
 
+  // Share of occasion 1 in a data symbol of an INTERP job, in units of 1/128
+  localparam int unsigned InterpWeightW = 8;
+  localparam int unsigned InterpOne = 128;
+
   // Decoded descriptor, one per job slot
   typedef struct packed {
     logic [15:0] tag;
@@ -198,6 +203,8 @@ package oyx_pkg;
     logic two_occ;
     logic [SymW-1:0] split;
     logic irc;
+    logic interp;
+    logic [MaxSym-1:0][InterpWeightW-1:0] interp_weight;
     logic [PrbW-1:0] prb_start;
     logic [PrbW-1:0] prb_count;
     addr_t h_base;
@@ -396,11 +403,14 @@ package oyx_pkg;
     logic [WeightMantW-1:0] mant;
   } weight_t;
 
-  // Filter store
+  // Filter store. filt and the fold set dead, and fbuf sets zero when the
+  // row it writes has no nonzero mantissa.
   typedef struct packed {
     logic signed [ExpW-1:0] exp;
     weight_t weight;
     logic [ReportW-1:0] report;
+    logic dead;
+    logic zero;
   } layer_info_t;
 
   // A filter row of an IRC task carries its W slot and occasion to the fold,

@@ -64,6 +64,7 @@ module oyx_wht_fold
     logic [DimW-2:0] layer;
     weight_t weight;
     logic [ReportW-1:0] report;
+    logic dead;
     logic singular;
     logic floored;
     wref_t w;
@@ -323,6 +324,7 @@ module oyx_wht_fold
     hdr_in.layer = live.layer;
     hdr_in.weight = live.info.weight;
     hdr_in.report = live.info.report;
+    hdr_in.dead = live.info.dead;
     hdr_in.singular = live.singular;
     hdr_in.floored = live.floored;
     hdr_in.w = live.w;
@@ -512,6 +514,7 @@ module oyx_wht_fold
         wr_q.info.exp <= zero_q ? '0 : exp_folded;
         wr_q.info.weight <= hdr.weight;
         wr_q.info.report <= hdr.report;
+        wr_q.info.dead <= hdr.dead;
         wr_q.singular <= hdr.singular;
         wr_q.floored <= hdr.floored;
         wr_q.w <= hdr.w;
