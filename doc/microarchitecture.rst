@@ -435,7 +435,8 @@ stored as 0.
 oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
 block's credits after its last read. For each pair it first sends the
 report items of both tasks, then one item per RE and layer pair. An issue
-stage reads two filter rows and one RE of samples, and a read stage and six
+stage reads two rows of the symbol filter (see Filter interpolation stage
+below) and one RE of samples, and a read stage and six
 MAC stages follow: the registered RAM outputs, the selected samples with the
 operand sums, the products, two stages of adder tree and the row exponent
 shift. Rounding and saturation complete the item as it is written into a
@@ -443,6 +444,140 @@ shift. Rounding and saturation complete the item as it is written into a
 symbols takes 576 cycles of MAC work and 585 cycles with its report items
 and the gap between pairs. A killed pair reads no IQ and sends its items
 without MAC work.
+
+Filter interpolation stage
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The MAC array does not read the filter store. The interpolation stage
+(oyx_eq_interp) forms the filter of each data symbol, that is its N rows with
+their row exponents and weights, and writes it into one of two symbol
+filters while the MAC array reads the other. Every job takes this path.
+Without INTERP, and for a weight of 0 or 128, the stage copies the rows of
+one task (chosen by SPLIT, or the task of the PRB with one occasion), so the
+symbol filter is the stored filter bit for bit. For a weight between, it
+mixes both tasks by the rule of section Filter interpolation.
+
+For each layer pair of a symbol the stage reads the word of task 0 and, in
+the next cycle, the word of task 1, and keeps both in two 512-bit hold
+registers. In the cycle of the first read it also fixes the operands of both
+rows from the exponents, weights and flags of the bank: the source task of a
+copy, the exponent X and the four alignment shifts of a mix, or a dead row.
+Two complex mixing lanes then take two entries of one row per cycle, so a
+row takes ceil(M/2) cycles, and a fifth, real lane mixes the weight of the
+row in its first cycle. A lane runs in three stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Select the entries from the hold registers, align both by their rounding
+       shift (limited to 17, past which every value rounds to zero), form the
+       difference of task 1 and task 0
+   * - 2
+     - Multiply the difference (17 bits) by the weight a (7 bits, because 0
+       and 128 are copies)
+   * - 3
+     - Add 128 times the base value, and 64 for an entry
+   * - Write
+     - Write the two entries into their 64-bit slice of the symbol filter, and
+       in the first cycle of a row its exponent and normalized weight
+
+A copy goes through the same lanes with the source task as base and a
+difference of zero, which gives back the stored entry and weight exactly. A
+dead row is forced to zero at stage 1. The stage reads the next layer pair in
+the last lane cycle of the current one, so two idle lane cycles separate the
+layer pairs of a symbol.
+
+The two symbol filters are used in turn. A symbol filter is claimed by the
+first lane cycle of its symbol, becomes full after its last write, and is
+free again after the last item of its symbol has been issued. The stage
+writes only a claimed filter that is not full, and the MAC array reads only a
+full one, so an item with MAC work waits until the filter of its symbol is
+full. A killed pair has no symbol filters. The stage passes it without reads,
+and its items do not wait.
+
+The stage follows the pairs in item order. It reads the bank of the pair in
+progress, which is EQ_READING. Once it has read every symbol of that pair, it
+reads the bank of the pair on offer (pair_valid_i), which is FULL and stays
+offered, unchanged, until the item sequencer accepts it. The first symbol of
+the next pair is therefore formed while the MAC array works on the last
+symbol of the current one. The bank is released as it was before
+interpolation, one cycle after the last item of its pair has been issued, and
+never earlier. By then the stage has read all of its rows, because each
+symbol filter of the pair is full before the items of its symbol are issued.
+No other bank state is ever read (assertion ReadOnlyHeldBank of oyx_fbuf,
+StageReadsHeldBank of oyx_eq, and the stage reads in the proof of
+dv/formal/job_banks.sby). A soft reset clears the stage, its hold registers
+and both symbol filters.
+
+A symbol filter is ready W + 3 cycles after its buffer has been freed, with
+W = N ceil(M/2) + 2 (ceil(N/2) - 1) lane cycles, because its first layer pair
+is read in advance. The MAC array spends 12 ceil(N/2) cycles on a symbol (12 N
+with LayersPerCycle = 1), so a pair whose bank is FULL in time runs without a
+MAC bubble at every shape. The table gives the figures at M = 8, the longest
+fill for each N.
+
+.. list-table::
+   :header-rows: 1
+
+   * - N
+     - Lane cycles W
+     - Filter ready after
+     - MAC cycles per symbol
+     - MAC cycles per symbol, LayersPerCycle 1
+   * - 1
+     - 4
+     - 7
+     - 12
+     - 12
+   * - 2
+     - 8
+     - 11
+     - 12
+     - 24
+   * - 3
+     - 14
+     - 17
+     - 24
+     - 36
+   * - 4
+     - 18
+     - 21
+     - 24
+     - 48
+   * - 5
+     - 24
+     - 27
+     - 36
+     - 60
+   * - 6
+     - 28
+     - 31
+     - 36
+     - 72
+   * - 7
+     - 34
+     - 37
+     - 48
+     - 84
+   * - 8
+     - 38
+     - 41
+     - 48
+     - 96
+
+A bank that becomes FULL only after the MAC array has finished the previous
+pair costs the fill of the first symbol. At 8 x 8 that filter is ready 45
+cycles after the pair is offered, of which the 8 report items cover 8, so the
+pair starts 36 cycles later than without the stage.
+
+The symbol filters are 8 words of 512 bits (buffer 4 + layer / 2, the even
+layer in bits 255:0) in twelve fakeregfile_32x46 behind oyx_ram_1r1w. The
+array holds exactly 4,096 bits, which the wrapper would build from flops, so
+the stage sets its parameter Macro. Row exponents and weights of both symbol
+filters (2 x 8 x 28 bits) are flops.
 
 A complex product of a sample a + jb and a filter entry c + jd takes three
 real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
@@ -934,7 +1069,8 @@ RAMs
 ----
 
 Every array over 4,096 bits sits in a register file macro behind
-oyx_ram_1r1w, and smaller arrays are flops. The wrapper's simulation models
+oyx_ram_1r1w, and smaller arrays are flops unless the user sets the
+parameter Macro, where the macros take less area than the flops. The wrapper's simulation models
 of the macros are in rtl/macros.
 
 .. list-table::
@@ -961,6 +1097,9 @@ of the macros are in rtl/macros.
    * - IQ buffer (oyx_eq)
      - 128 x 256
      - 4 fakeregfile_128x64
+   * - Symbol filters (oyx_eq)
+     - 8 x 512
+     - 12 fakeregfile_32x46
    * - Write buffer (oyx_dma)
      - 64 x 256
      - 4 fakeregfile_64x64
@@ -973,7 +1112,7 @@ on 1,873 um2 for eight fakeregfile_64x64 (macro outlines from the LEF
 files).
 
 make elab reports the macro count of the whole design (16 fakeregfile_64x64,
-12 fakeregfile_32x46 and 5 fakeregfile_128x64).
+24 fakeregfile_32x46 and 5 fakeregfile_128x64).
 
 Formats
 -------

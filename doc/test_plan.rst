@@ -226,8 +226,9 @@ Invariants
        that each of its LLR blocks and SINR reports is written in full or
        not at all.
    * - The equalizer never reads a filter bank that the QR side is writing
-     - The ``WriteOnlyQrBank`` and ``ReadOnlyEqBank`` assertions of
-       ``oyx_fbuf`` in every test, and ``dv/formal/job_banks.sby``
+     - The ``WriteOnlyQrBank`` and ``ReadOnlyHeldBank`` assertions of
+       ``oyx_fbuf`` and ``StageReadsHeldBank`` of ``oyx_eq`` in every test,
+       and ``dv/formal/job_banks.sby``
 
 Per-job bus check
 -----------------

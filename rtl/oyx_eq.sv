@@ -163,8 +163,15 @@ module oyx_eq
   logic                             cur_task;
   logic        [   BlockBeatsW-1:0] beat_index;
   logic                             beat_ready;
+  logic                             mac_item;
+  logic                             sym_ready;
+  logic                             sym_release;
+  logic                             pair_accept;
+  sym_layer_t  [          MaxN-1:0] sym_info;
+  cplx16_t     [        2*MaxM-1:0] sym_rd_data;
   layer_info_t [               1:0] info;
-  layer_info_t [LayersPerCycle-1:0] mac_info;
+  sym_layer_t  [               1:0] sym_layer;
+  sym_layer_t  [LayersPerCycle-1:0] mac_info;
   meta_t                            issue_meta;
   read_t                            issue_ctl;
   cplx16_t     [LayersPerCycle-1:0] mac_x;
@@ -181,6 +188,7 @@ module oyx_eq
 
   assign pair_ready_o = !active_q;
   assign accept = pair_valid_i && pair_ready_o;
+  assign pair_accept = accept && !clear_i;
 
   // Position in the pair
   assign lpair_done = (lpair_q == lpair_last_q);
@@ -203,13 +211,16 @@ module oyx_eq
     end
   end
 
-  // Wait for the beat of the current RE
+  // Find the beat of the current RE
   assign beat_index = sample_pos_q[SamplePosW-1:3];
   assign beat_ready = (IqLevelW'(beat_index) < avail_q);
 
+  // Wait for the beat of the current RE and the filter of its symbol
+  assign mac_item   = (phase_q == PHASE_SYMBOL) && !pair_q.pair.killed;
+
   always_comb begin
     can_issue = active_q;
-    if (phase_q == PHASE_SYMBOL && !beat_ready && !pair_q.pair.killed) begin
+    if (mac_item && (!beat_ready || !sym_ready)) begin
       can_issue = 1'b0;
     end
   end
@@ -224,13 +235,15 @@ module oyx_eq
   assign last_beat = !split_item || half_q;
   assign step = issue && last_beat;
 
-  // Look up the per-layer values of the current layer pair
+  // Look up the reports of the current layer pair in the bank, and the row
+  // exponents and weights in the symbol filter
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      info[j] = fbuf_info_i[pair_q.bank][cur_task][{lpair_q, 1'(j)}];
+      info[j]      = fbuf_info_i[pair_q.bank][cur_task][{lpair_q, 1'(j)}];
+      sym_layer[j] = sym_info[{lpair_q, 1'(j)}];
     end
     for (int j = 0; j < LayersPerCycle; j++) begin
-      mac_info[j] = (LayersPerCycle == 1 && half_q) ? info[1] : info[j];
+      mac_info[j] = (LayersPerCycle == 1 && half_q) ? sym_layer[1] : sym_layer[j];
     end
   end
 
@@ -265,9 +278,9 @@ module oyx_eq
       issue_meta.half                 = half_q;
       issue_meta.hold                 = !last_beat;
       if (!pair_q.pair.killed) begin
-        issue_meta.item.weight[0] = info[0].weight;
+        issue_meta.item.weight[0] = sym_layer[0].weight;
         if (two_layers) begin
-          issue_meta.item.weight[1] = info[1].weight;
+          issue_meta.item.weight[1] = sym_layer[1].weight;
         end
       end
     end
@@ -538,15 +551,39 @@ module oyx_eq
     pipe_meta_q   <= pipe_meta_d;
   end
 
-  // Read the filter rows and the IQ beat once, at issue
+  // Fill the symbol filters from the bank
+  logic sym_rd_en;
+
+  oyx_eq_interp u_interp (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .ctx_i         (ctx_i),
+      .pair_valid_i  (pair_valid_i),
+      .pair_i        (pair_i),
+      .pair_accept_i (pair_accept),
+      .fbuf_rd_en_o  (fbuf_rd_en_o),
+      .fbuf_rd_addr_o(fbuf_rd_addr_o),
+      .fbuf_rd_data_i(fbuf_rd_data_i),
+      .fbuf_info_i   (fbuf_info_i),
+      .sym_ready_o   (sym_ready),
+      .sym_info_o    (sym_info),
+      .sym_rd_en_i   (sym_rd_en),
+      .sym_rd_lpair_i(lpair_q),
+      .sym_rd_data_o (sym_rd_data),
+      .sym_release_i (sym_release)
+  );
+
+  // Read the symbol filter rows and the IQ beat once, at issue, and free the
+  // symbol filter after the last item of its symbol
   logic                iq_rd_en;
   logic  [IqAddrW-1:0] iq_rd_addr;
   beat_t               iq_rd_data;
 
-  assign fbuf_rd_en_o   = issue && issue_meta.mac;
-  assign fbuf_rd_addr_o = '{bank: pair_q.bank, task_idx: cur_task, lpair: lpair_q};
-  assign iq_rd_addr     = block_base_q + IqAddrW'(beat_index);
-  assign iq_rd_en       = fbuf_rd_en_o;
+  assign sym_rd_en   = issue && issue_meta.mac;
+  assign sym_release = step && block_end && !pair_q.pair.killed;
+  assign iq_rd_addr  = block_base_q + IqAddrW'(beat_index);
+  assign iq_rd_en    = sym_rd_en;
 
   oyx_ram_1r1w #(
       .Depth (IqBufBeats),
@@ -569,7 +606,7 @@ module oyx_eq
   ) u_mac (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
-      .coef_i    (fbuf_rd_data_i),
+      .coef_i    (sym_rd_data),
       .beat_i    (iq_rd_data),
       .offset_i  (read_ctl_q.offset),
       .ant_mask_i(read_ctl_q.ant_mask),
@@ -639,7 +676,14 @@ module oyx_eq
               32'(pending_q) == 32'(out_level) + 32'(first_beats) + 32'(hold_open_q))
   `OYX_ASSERT(SecondHalfFollows, (pipe_valid_q[MacStages-1] && hold_open_q) |-> last_meta.half)
   `OYX_ASSERT(SecondHalfOpen, (pipe_valid_q[MacStages-1] && last_meta.half) |-> hold_open_q)
-  `OYX_ASSERT(ReadOnlyAtIssue, fbuf_rd_en_o |-> issue)
+  `OYX_ASSERT(ReadOnlyAtIssue, sym_rd_en |-> issue)
+  `OYX_ASSERT(SymbolFilterReady, sym_rd_en |-> sym_ready)
+
+  // The stage reads only the bank of the pair in progress or of the pair on
+  // offer, which is FULL until it is accepted
+  `OYX_ASSERT(
+      StageReadsHeldBank,
+      fbuf_rd_en_o |-> ((active_q && (fbuf_rd_addr_o.bank == pair_q.bank)) || (pair_valid_i && (fbuf_rd_addr_o.bank == pair_i.bank))))
   `OYX_ASSERT(IqBeatNotNoise, iq_beat_valid_i |-> !iq_beat_i.is_noise)
   `OYX_ASSERT(IqBufferNotOverrun, 32'(held_q) <= IqBufBeats)
   `OYX_ASSERT(AvailNotNegative, 32'(avail_q) <= IqBufBeats)

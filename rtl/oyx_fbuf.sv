@@ -101,6 +101,7 @@ module oyx_fbuf
 
   // Bank ownership
   `OYX_ASSERT(WriteOnlyQrBank, wr_valid_i |-> (bank_state_i[wr_i.bank] == BANK_QR_WRITING))
-  `OYX_ASSERT(ReadOnlyEqBank, rd_en_i |-> (bank_state_i[rd_addr_i.bank] == BANK_EQ_READING))
+  `OYX_ASSERT(ReadOnlyHeldBank,
+              rd_en_i |-> (bank_state_i[rd_addr_i.bank] inside {BANK_FULL, BANK_EQ_READING}))
 
 endmodule

@@ -192,6 +192,14 @@ package oyx_pkg;
   localparam int unsigned InterpWeightW = 8;
   localparam int unsigned InterpOne = 128;
 
+  // Mixing lanes: aligned values of 17 bits, alignment shifts limited to 17
+  // (every 17-bit value rounds to zero there) and sums of 128 times a value
+  // plus a product
+  localparam int unsigned InterpLaneW = 17;
+  localparam int unsigned InterpAlignW = 5;
+  localparam int unsigned InterpAlignMax = 17;
+  localparam int unsigned InterpSumW = 25;
+
   // Decoded descriptor, one per job slot
   typedef struct packed {
     logic [15:0] tag;
@@ -434,6 +442,12 @@ package oyx_pkg;
     logic task_idx;
     logic [1:0] lpair;
   } fbuf_rd_addr_t;
+
+  // Row exponent and LLR weight of one layer of a symbol filter
+  typedef struct packed {
+    logic signed [ExpW-1:0] exp;
+    weight_t weight;
+  } sym_layer_t;
 
   // Items from eq through demap to pack
   typedef enum logic {

@@ -15,7 +15,10 @@ module oyx_job_banks_fv
     input logic      wht_row_i,
     input logic      wht_done_i,
     input logic      eq_pair_ready_i,
-    input logic      eq_bank_release_i
+    input logic      eq_bank_release_i,
+    input logic      stage_read_i,
+    input logic      stage_offered_i,
+    input logic      stage_newest_i
 );
 
   localparam int unsigned PairDepth = 4;
@@ -126,6 +129,17 @@ module oyx_job_banks_fv
       end
     end
   end
+
+  // Abstract the interpolation stage of the equalizer. It reads the bank of a
+  // pair that the equalizer holds, or the bank of the pair on offer before
+  // the equalizer takes it.
+  logic stage_read;
+  logic stage_bank;
+
+  assign stage_read = stage_read_i && !clear_i &&
+      (stage_offered_i ? eq_pair_valid : (eq_count_q != '0));
+  assign stage_bank = stage_offered_i ? eq_pair.bank :
+      ((stage_newest_i && (eq_count_q == 2'd2)) ? eq_newest_q : eq_oldest_q);
 
   // Watch one pair, chosen freely at its push, until the equalizer takes it
   typedef enum logic [1:0] {
@@ -269,6 +283,11 @@ module oyx_job_banks_fv
         assert (!qr_holds_q);
       end
       if (eq_fire) assert (bank_state[eq_pair.bank] == BANK_FULL);
+      if (stage_read) begin
+        assert ((bank_state[stage_bank] == BANK_FULL) ||
+                (bank_state[stage_bank] == BANK_EQ_READING));
+        assert (!(qr_holds_q && (qr_held_q == stage_bank)));
+      end
       assert (!((bank_state[0] == BANK_QR_WRITING) && (bank_state[1] == BANK_QR_WRITING)));
       if (qr_holds_q && (eq_count_q != '0)) begin
         assert (qr_held_q != eq_oldest_q);
@@ -310,6 +329,7 @@ module oyx_job_banks_fv
       cover ((bank_state[0] == BANK_FULL) && (bank_state[1] == BANK_QR_WRITING) && eq_fire);
       cover (eq_fire && (eq_pair.pair == Marker));
       cover (wht_row && done_held_q && (bank_state[!qr_held_q] == BANK_EQ_READING));
+      cover (stage_read && stage_offered_i && (bank_state[!stage_bank] == BANK_EQ_READING));
     end
   end
 

@@ -1,0 +1,78 @@
+// Interpolation mixing lane
+
+module oyx_eq_interp_lane
+  import oyx_pkg::*;
+#(
+    // Add half of the last 7 bits, for filter entries that are rounded after
+    // the mix; weights keep the whole sum
+    parameter bit Round = 1'b1
+) (
+    input  logic                                              clk_i,
+    input  logic        [              1:0][ InterpLaneW-1:0] value_i,
+    input  logic        [              1:0][InterpAlignW-1:0] shift_i,
+    input  logic                                              sel_i,
+    input  logic                                              mix_i,
+    input  logic                                              zero_i,
+    input  logic        [InterpWeightW-2:0]                   weight_i,
+    output logic signed [   InterpSumW-1:0]                   sum_o
+);
+
+  localparam int unsigned ProdW = InterpLaneW + InterpWeightW;
+  localparam int unsigned OneW = $clog2(InterpOne);
+  localparam logic signed [InterpSumW-1:0] Half = Round ? InterpSumW'(InterpOne / 2) : '0;
+
+  logic signed [  InterpLaneW-1:0] aligned  [2];
+  logic signed [  InterpLaneW-1:0] base_d;
+  logic signed [  InterpLaneW-1:0] diff_d;
+  logic signed [  InterpLaneW-1:0] base_q;
+  logic signed [  InterpLaneW-1:0] diff_q;
+  logic        [InterpWeightW-2:0] weight_q;
+  logic signed [  InterpLaneW-1:0] base2_q;
+  logic signed [        ProdW-1:0] prod_q;
+  logic signed [   InterpSumW-1:0] sum_q;
+
+  // rnd(v, k) as a shift by k - 1 and a halving with carry; shifts stop at 17,
+  // past which every 17-bit value rounds to zero
+  function automatic logic signed [InterpLaneW-1:0] align(logic signed [InterpLaneW-1:0] value,
+                                                          logic [InterpAlignW-1:0] shift);
+    logic signed [InterpLaneW:0] part;
+    if (shift == '0) begin
+      return value;
+    end
+    part = (InterpLaneW + 1)'(value >>> (shift - 1'b1)) + (InterpLaneW + 1)'(1);
+    return InterpLaneW'(part >>> 1);
+  endfunction
+
+  // Align both rows and form the difference
+  always_comb begin
+    for (int t = 0; t < 2; t++) begin
+      aligned[t] = align($signed(value_i[t]), shift_i[t]);
+    end
+    base_d = sel_i ? aligned[1] : aligned[0];
+    diff_d = mix_i ? (aligned[1] - aligned[0]) : '0;
+    if (zero_i) begin
+      base_d = '0;
+      diff_d = '0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    base_q   <= base_d;
+    diff_q   <= diff_d;
+    weight_q <= weight_i;
+  end
+
+  // Multiply the difference by the share of occasion 1
+  always_ff @(posedge clk_i) begin
+    prod_q  <= ProdW'(diff_q * $signed({1'b0, weight_q}));
+    base2_q <= base_q;
+  end
+
+  // Add the scaled base row
+  always_ff @(posedge clk_i) begin
+    sum_q <= (InterpSumW'(base2_q) <<< OneW) + InterpSumW'(prod_q) + Half;
+  end
+
+  assign sum_o = sum_q;
+
+endmodule
