@@ -574,9 +574,8 @@ cycles after the pair is offered, of which the 8 report items cover 8, so the
 pair starts 36 cycles later than without the stage.
 
 The symbol filters are 8 words of 512 bits (buffer 4 + layer / 2, the even
-layer in bits 255:0) in twelve fakeregfile_32x46 behind oyx_ram_1r1w. The
-array holds exactly 4,096 bits, which the wrapper would build from flops, so
-the stage sets its parameter Macro. Row exponents and weights of both symbol
+layer in bits 255:0) in twelve fakeregfile_32x46, which the stage asks the
+wrapper for (parameter Shallow). Row exponents and weights of both symbol
 filters (2 x 8 x 28 bits) are flops.
 
 A complex product of a sample a + jb and a filter entry c + jd takes three
@@ -1069,8 +1068,7 @@ RAMs
 ----
 
 Every array over 4,096 bits sits in a register file macro behind
-oyx_ram_1r1w, and smaller arrays are flops unless the user sets the
-parameter Macro, where the macros take less area than the flops. The wrapper's simulation models
+oyx_ram_1r1w, and smaller arrays are flops. The wrapper's simulation models
 of the macros are in rtl/macros.
 
 .. list-table::
@@ -1112,7 +1110,7 @@ on 1,873 um2 for eight fakeregfile_64x64 (macro outlines from the LEF
 files).
 
 make elab reports the macro count of the whole design (16 fakeregfile_64x64,
-24 fakeregfile_32x46 and 5 fakeregfile_128x64).
+12 fakeregfile_32x46 and 5 fakeregfile_128x64).
 
 Formats
 -------

@@ -474,8 +474,7 @@ module oyx_eq_interp
       .Depth  (Words),
       .Width  (WordW),
       .Slices (Slices),
-      .Shallow(1'b1),
-      .Macro  (1'b1)
+      .Shallow(1'b1)
   ) u_ram (
       .clk_i  (clk_i),
       .we_i   (write_slices),

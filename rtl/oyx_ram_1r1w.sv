@@ -7,10 +7,7 @@ module oyx_ram_1r1w #(
     parameter int unsigned Width   = 64,
     parameter int unsigned Slices  = 1,
     // Map an array of at most 32 words to fakeregfile_32x46
-    parameter bit          Shallow = 1'b0,
-    // Map to register files at 4,096 bits or fewer too, where the macros are
-    // smaller than the flops
-    parameter bit          Macro   = 1'b0
+    parameter bit          Shallow = 1'b0
 ) (
     input  logic                     clk_i,
     input  logic [       Slices-1:0] we_i,
@@ -24,7 +21,7 @@ module oyx_ram_1r1w #(
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned SliceW = Width / Slices;
   localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseMacro = Macro || ((Depth * Width) > FlopMaxBits);
+  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
 
   if (Width % Slices != 0) begin : gen_bad_slices
     $fatal(1, "Width must be a multiple of Slices");
