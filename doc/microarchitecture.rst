@@ -576,7 +576,12 @@ pair starts 36 cycles later than without the stage.
 The symbol filters are 8 words of 512 bits (buffer 4 + layer / 2, the even
 layer in bits 255:0) in twelve fakeregfile_32x46, which the stage asks the
 wrapper for (parameter Shallow). Row exponents and weights of both symbol
-filters (2 x 8 x 28 bits) are flops.
+filters (2 x 8 x 28 bits) are flops. The register files were chosen because
+they are smaller. A Yosys mapping of oyx_eq_interp alone to the ASAP7 cells
+at the slow corner gave 4,594 um2 of cells with the symbol filters in flops,
+and 1,860 um2 of cells plus 1,226 um2 of macros with the register files, that
+is 3,086 um2 or about 3.6% of the block. The stage has not been through make
+synth yet.
 
 A complex product of a sample a + jb and a filter entry c + jd takes three
 real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
