@@ -787,11 +787,18 @@ assertions on checks them at full size.
        passes through an abstract oyx_wht that holds up to three filter rows
        and passes done on only after it has written every row before it.
        The pairs are pushed whenever the pair store has space, so the proof
-       holds for any number of pairs ahead
+       holds for any number of pairs ahead. The interpolation stage is
+       abstracted as reads of a bank that the equalizer holds or of the bank
+       on offer, and every such read finds the bank FULL or EQ_READING and
+       never held by the QR side. The equalizer is free in this harness, so
+       the proof does not show when oyx_eq releases a bank. That rule (after
+       the last item of the pair) is checked by the assertions of oyx_eq
+       and oyx_eq_interp in simulation
    * - ``job_banks.sby`` cover
      - cover, depth 24
-     - Both banks held by the equalizer, and a handoff in the cycle a bank
-       fills
+     - Both banks held by the equalizer, a handoff in the cycle a bank
+       fills, and a stage read of the offered bank while the equalizer reads
+       the other
    * - ``job_slots.sby`` prove
      - k-induction, k = 1
      - A slot is started only when free, its record is posted only when
