@@ -791,9 +791,9 @@ assertions on checks them at full size.
        abstracted as reads of a bank that the equalizer holds or of the bank
        on offer, and every such read finds the bank FULL or EQ_READING and
        never held by the QR side. The equalizer is free in this harness, so
-       the proof does not show when oyx_eq releases a bank. That rule (after
-       the last item of the pair) is checked by the assertions of oyx_eq
-       and oyx_eq_interp in simulation
+       the proof does not show when oyx_eq releases a bank. A read after the
+       release is caught in simulation by ``ReadOnlyHeldBank`` of
+       ``oyx_fbuf``, because a released bank is FREE or QR_WRITING
    * - ``job_banks.sby`` cover
      - cover, depth 24
      - Both banks held by the equalizer, a handoff in the cycle a bank
