@@ -216,7 +216,7 @@ module oyx_eq_interp
   assign take_ctx = ctx_i[pair_i.pair.slot];
   assign take = pair_valid_i && (!st_valid_q || (st_done_q && !st_ahead_q)) && !clear_i;
 
-  // Mode of the next symbol
+  // Choose the mode of the next symbol
   always_comb begin
     share    = ctx_i[st_pair_q.pair.slot].interp_weight[st_sym_q];
     fill_mix = interp_q && (share != '0) && (32'(share) < InterpOne);
@@ -229,7 +229,7 @@ module oyx_eq_interp
     end
   end
 
-  // Row operands of the layer pair about to be read
+  // Fix the row operands of the next layer pair
   always_comb begin
     for (int r = 0; r < 2; r++) begin
       setup[r] = row_setup(
@@ -309,7 +309,7 @@ module oyx_eq_interp
     end
   end
 
-  // Task 0 word in the cycle of the fetch, task 1 word in the next
+  // Read the task 0 word with the fetch and the task 1 word a cycle later
   assign fbuf_rd_en_o = fetch_go || fetch_q[0];
 
   always_comb begin
@@ -577,12 +577,12 @@ module oyx_eq_interp
               (st_ahead_q && !clear_i) |-> (pair_valid_i && (pair_i == st_pair_q)))
   `OYX_ASSERT_NEVER(FetchKilledPair, fetch_go && st_pair_q.pair.killed)
 
-  // Hold registers are refilled only after their last lane cycle
+  // Refill the hold registers only in or after their last lane cycle
   `OYX_ASSERT_NEVER(FetchIntoHeldWords, fetch_go && hold_valid_q && !lpair_end)
   `OYX_ASSERT_NEVER(HoldFilledTwice, fetch_q[1] && hold_valid_q)
   `OYX_ASSERT_ONEHOT0(OneFetchStep, {fetch_go, fetch_q})
 
-  // Buffer ownership: filled only while busy and not full, read only while full
+  // Fill a buffer only while it is busy and not full, read it only while full
   `OYX_ASSERT_NEVER(FillFullBuffer, write && full_q[done_op.buffer])
   `OYX_ASSERT_NEVER(FillFreeBuffer, write && !busy_q[done_op.buffer])
   `OYX_ASSERT_NEVER(ClaimBusyBuffer, lane_go && !filling_q && busy_q[wr_buf_q])

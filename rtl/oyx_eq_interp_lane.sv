@@ -3,8 +3,8 @@
 module oyx_eq_interp_lane
   import oyx_pkg::*;
 #(
-    // Add half of the last 7 bits, for filter entries that are rounded after
-    // the mix; weights keep the whole sum
+    // Round filter entries by adding half of the 7 bits they drop. Weights
+    // keep the whole sum.
     parameter bit Round = 1'b1
 ) (
     input  logic                                              clk_i,
@@ -31,8 +31,8 @@ module oyx_eq_interp_lane
   logic signed [        ProdW-1:0] prod_q;
   logic signed [   InterpSumW-1:0] sum_q;
 
-  // rnd(v, k) as a shift by k - 1 and a halving with carry; shifts stop at 17,
-  // past which every 17-bit value rounds to zero
+  // Form rnd(v, k) as a shift by k - 1 and a halving with carry. Shifts stop
+  // at 17, past which every 17-bit value rounds to zero.
   function automatic logic signed [InterpLaneW-1:0] align(logic signed [InterpLaneW-1:0] value,
                                                           logic [InterpAlignW-1:0] shift);
     logic signed [InterpLaneW:0] part;
