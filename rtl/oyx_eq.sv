@@ -78,110 +78,110 @@ module oyx_eq
   } read_t;
 
   // Pair in progress and its shape
-  logic                             active_d;
-  logic                             active_q;
-  eq_pair_t                         pair_d;
-  eq_pair_t                         pair_q;
-  phase_e                           phase_d;
-  phase_e                           phase_q;
-  logic                             task_d;
-  logic                             task_q;
-  logic        [               1:0] lpair_d;
-  logic        [               1:0] lpair_q;
-  logic        [          SymW-1:0] sym_d;
-  logic        [          SymW-1:0] sym_q;
-  logic        [           ReW-1:0] re_d;
-  logic        [           ReW-1:0] re_q;
-  logic        [    SamplePosW-1:0] sample_pos_d;
-  logic        [    SamplePosW-1:0] sample_pos_q;
-  logic        [          MaxM-1:0] ant_mask_d;
-  logic        [          MaxM-1:0] ant_mask_q;
-  logic        [               1:0] lpair_last_d;
-  logic        [               1:0] lpair_last_q;
-  logic                             odd_layers_d;
-  logic                             odd_layers_q;
-  logic        [          SymW-1:0] sym_last_d;
-  logic        [          SymW-1:0] sym_last_q;
-  logic                             two_occ_d;
-  logic                             two_occ_q;
-  logic        [          SymW-1:0] split_d;
-  logic        [          SymW-1:0] split_q;
-  logic        [               3:0] pitch_d;
-  logic        [               3:0] pitch_q;
-  logic        [   BlockBeatsW-1:0] block_beats_d;
-  logic        [   BlockBeatsW-1:0] block_beats_q;
-  logic                             half_d;
-  logic                             half_q;
+  logic                                       active_d;
+  logic                                       active_q;
+  eq_pair_t                                   pair_d;
+  eq_pair_t                                   pair_q;
+  phase_e                                     phase_d;
+  phase_e                                     phase_q;
+  logic                                       task_d;
+  logic                                       task_q;
+  logic        [               1:0]           lpair_d;
+  logic        [               1:0]           lpair_q;
+  logic        [          SymW-1:0]           sym_d;
+  logic        [          SymW-1:0]           sym_q;
+  logic        [           ReW-1:0]           re_d;
+  logic        [           ReW-1:0]           re_q;
+  logic        [    SamplePosW-1:0]           sample_pos_d;
+  logic        [    SamplePosW-1:0]           sample_pos_q;
+  logic        [          MaxM-1:0]           ant_mask_d;
+  logic        [          MaxM-1:0]           ant_mask_q;
+  logic        [               1:0]           lpair_last_d;
+  logic        [               1:0]           lpair_last_q;
+  logic                                       odd_layers_d;
+  logic                                       odd_layers_q;
+  logic        [          SymW-1:0]           sym_last_d;
+  logic        [          SymW-1:0]           sym_last_q;
+  logic                                       two_occ_d;
+  logic                                       two_occ_q;
+  logic        [          SymW-1:0]           split_d;
+  logic        [          SymW-1:0]           split_q;
+  logic        [               3:0]           pitch_d;
+  logic        [               3:0]           pitch_q;
+  logic        [   BlockBeatsW-1:0]           block_beats_d;
+  logic        [   BlockBeatsW-1:0]           block_beats_q;
+  logic                                       half_d;
+  logic                                       half_q;
 
   // IQ buffer pointers
-  logic        [       IqAddrW-1:0] wr_ptr_d;
-  logic        [       IqAddrW-1:0] wr_ptr_q;
-  logic        [       IqAddrW-1:0] block_base_d;
-  logic        [       IqAddrW-1:0] block_base_q;
-  logic        [      IqLevelW-1:0] avail_d;
-  logic        [      IqLevelW-1:0] avail_q;
+  logic        [       IqAddrW-1:0]           wr_ptr_d;
+  logic        [       IqAddrW-1:0]           wr_ptr_q;
+  logic        [       IqAddrW-1:0]           block_base_d;
+  logic        [       IqAddrW-1:0]           block_base_q;
+  logic        [      IqLevelW-1:0]           avail_d;
+  logic        [      IqLevelW-1:0]           avail_q;
 
   // Pipeline
-  logic                             read_valid_d;
-  logic                             read_valid_q;
-  meta_t                            read_meta_d;
-  meta_t                            read_meta_q;
-  read_t                            read_ctl_d;
-  read_t                            read_ctl_q;
-  logic        [     MacStages-1:0] pipe_valid_d;
-  logic        [     MacStages-1:0] pipe_valid_q;
-  meta_t       [     MacStages-1:0] pipe_meta_d;
-  meta_t       [     MacStages-1:0] pipe_meta_q;
-  logic        [     OutLevelW-1:0] pending_d;
-  logic        [     OutLevelW-1:0] pending_q;
-  logic        [       CreditW-1:0] credit_d;
-  logic        [       CreditW-1:0] credit_q;
-  logic                             release_d;
-  logic                             release_q;
-  logic                             busy_d;
-  logic                             busy_q;
+  logic                                       read_valid_d;
+  logic                                       read_valid_q;
+  meta_t                                      read_meta_d;
+  meta_t                                      read_meta_q;
+  read_t                                      read_ctl_d;
+  read_t                                      read_ctl_q;
+  logic        [     MacStages-1:0]           pipe_valid_d;
+  logic        [     MacStages-1:0]           pipe_valid_q;
+  meta_t       [     MacStages-1:0]           pipe_meta_d;
+  meta_t       [     MacStages-1:0]           pipe_meta_q;
+  logic        [     OutLevelW-1:0]           pending_d;
+  logic        [     OutLevelW-1:0]           pending_q;
+  logic        [       CreditW-1:0]           credit_d;
+  logic        [       CreditW-1:0]           credit_q;
+  logic                                       release_d;
+  logic                                       release_q;
+  logic                                       busy_d;
+  logic                                       busy_q;
 
   // Issue stage signals
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the shape fields of the job context are used
-  job_ctx_t                         ctx;
+  job_ctx_t                                   ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                             accept;
-  logic                             issue;
-  logic                             can_issue;
-  logic                             split_item;
-  logic                             last_beat;
-  logic                             step;
-  logic                             lpair_done;
-  logic                             re_done;
-  logic                             sym_done;
-  logic                             task_done;
-  logic                             prb_done;
-  logic                             block_end;
-  logic                             block_free;
-  logic                             two_layers;
-  logic                             cur_task;
-  logic        [   BlockBeatsW-1:0] beat_index;
-  logic                             beat_ready;
-  logic                             mac_item;
-  logic                             sym_ready;
-  logic                             sym_release;
-  logic                             pair_accept;
-  sym_layer_t  [          MaxN-1:0] sym_info;
-  cplx16_t     [        2*MaxM-1:0] sym_rd_data;
-  layer_info_t [               1:0] info;
-  sym_layer_t  [               1:0] sym_layer;
-  sym_layer_t  [LayersPerCycle-1:0] mac_info;
-  meta_t                            issue_meta;
-  read_t                            issue_ctl;
-  cplx16_t     [LayersPerCycle-1:0] mac_x;
-  cplx16_t                          hold_x_q;
-  meta_t                            last_meta;
-  logic                             out_push;
-  logic                             out_ready;
-  eq_item_t                         out_item;
-  logic                             out_pop;
-  logic        [     OutLevelW-1:0] out_level;
+  logic                                       accept;
+  logic                                       issue;
+  logic                                       can_issue;
+  logic                                       split_item;
+  logic                                       last_beat;
+  logic                                       step;
+  logic                                       lpair_done;
+  logic                                       re_done;
+  logic                                       sym_done;
+  logic                                       task_done;
+  logic                                       prb_done;
+  logic                                       block_end;
+  logic                                       block_free;
+  logic                                       two_layers;
+  logic                                       cur_task;
+  logic        [   BlockBeatsW-1:0]           beat_index;
+  logic                                       beat_ready;
+  logic                                       mac_item;
+  logic                                       sym_ready;
+  logic                                       sym_release;
+  logic                                       pair_accept;
+  logic        [          MaxN-1:0][ExpW-1:0] sym_exp;
+  cplx16_t     [        2*MaxM-1:0]           sym_rd_data;
+  weight_t     [               1:0]           sym_rd_weight;
+  layer_info_t [               1:0]           info;
+  logic        [LayersPerCycle-1:0][ExpW-1:0] mac_exp;
+  meta_t                                      issue_meta;
+  read_t                                      issue_ctl;
+  cplx16_t     [LayersPerCycle-1:0]           mac_x;
+  cplx16_t                                    hold_x_q;
+  meta_t                                      last_meta;
+  logic                                       out_push;
+  logic                                       out_ready;
+  eq_item_t                                   out_item;
+  logic                                       out_pop;
+  logic        [     OutLevelW-1:0]           out_level;
 
   // Shape of the job of the offered pair
   assign ctx = ctx_i[pair_i.pair.slot];
@@ -236,14 +236,13 @@ module oyx_eq
   assign step = issue && last_beat;
 
   // Look up the reports of the current layer pair in the bank, and the row
-  // exponents and weights in the symbol filter
+  // exponents in the symbol filter
   always_comb begin
     for (int j = 0; j < 2; j++) begin
-      info[j]      = fbuf_info_i[pair_q.bank][cur_task][{lpair_q, 1'(j)}];
-      sym_layer[j] = sym_info[{lpair_q, 1'(j)}];
+      info[j] = fbuf_info_i[pair_q.bank][cur_task][{lpair_q, 1'(j)}];
     end
     for (int j = 0; j < LayersPerCycle; j++) begin
-      mac_info[j] = (LayersPerCycle == 1 && half_q) ? sym_layer[1] : sym_layer[j];
+      mac_exp[j] = sym_exp[{lpair_q, 1'((LayersPerCycle==1&&half_q)?1 : j)}];
     end
   end
 
@@ -277,12 +276,6 @@ module oyx_eq
       issue_meta.mac                  = !pair_q.pair.killed;
       issue_meta.half                 = half_q;
       issue_meta.hold                 = !last_beat;
-      if (!pair_q.pair.killed) begin
-        issue_meta.item.weight[0] = sym_layer[0].weight;
-        if (two_layers) begin
-          issue_meta.item.weight[1] = sym_layer[1].weight;
-        end
-      end
     end
   end
 
@@ -296,7 +289,7 @@ module oyx_eq
     issue_ctl.half       = half_q;
     for (int j = 0; j < LayersPerCycle; j++) begin
       logic signed [ExpW+1:0] shift;
-      shift = (ExpW + 2)'(ShiftBias) - (ExpW + 2)'(mac_info[j].exp);
+      shift = (ExpW + 2)'(ShiftBias) - (ExpW + 2)'($signed(mac_exp[j]));
       if (shift < 0) begin
         issue_ctl.shift[j] = '0;
       end else if (shift > (ExpW + 2)'(ShiftMax)) begin
@@ -419,13 +412,20 @@ module oyx_eq
     end
   end
 
-  // Move every item one stage per cycle
+  // Move every item one stage per cycle. The weights of a symbol item come
+  // with its filter rows, from the read of the symbol filter.
   always_comb begin
     read_valid_d = issue;
     read_meta_d  = issue_meta;
     read_ctl_d   = issue_ctl;
     pipe_valid_d = {pipe_valid_q[MacStages-2:0], read_valid_q};
     pipe_meta_d  = {pipe_meta_q[MacStages-2:0], read_meta_q};
+    if (read_meta_q.mac) begin
+      pipe_meta_d[0].item.weight[0] = sym_rd_weight[0];
+      if (read_meta_q.item.header.two_layers) begin
+        pipe_meta_d[0].item.weight[1] = sym_rd_weight[1];
+      end
+    end
 
     if (clear_i) begin
       read_valid_d = 1'b0;
@@ -555,23 +555,24 @@ module oyx_eq
   logic sym_rd_en;
 
   oyx_eq_interp u_interp (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .ctx_i         (ctx_i),
-      .pair_valid_i  (pair_valid_i),
-      .pair_i        (pair_i),
-      .pair_accept_i (pair_accept),
-      .fbuf_rd_en_o  (fbuf_rd_en_o),
-      .fbuf_rd_addr_o(fbuf_rd_addr_o),
-      .fbuf_rd_data_i(fbuf_rd_data_i),
-      .fbuf_info_i   (fbuf_info_i),
-      .sym_ready_o   (sym_ready),
-      .sym_info_o    (sym_info),
-      .sym_rd_en_i   (sym_rd_en),
-      .sym_rd_lpair_i(lpair_q),
-      .sym_rd_data_o (sym_rd_data),
-      .sym_release_i (sym_release)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .ctx_i          (ctx_i),
+      .pair_valid_i   (pair_valid_i),
+      .pair_i         (pair_i),
+      .pair_accept_i  (pair_accept),
+      .fbuf_rd_en_o   (fbuf_rd_en_o),
+      .fbuf_rd_addr_o (fbuf_rd_addr_o),
+      .fbuf_rd_data_i (fbuf_rd_data_i),
+      .fbuf_info_i    (fbuf_info_i),
+      .sym_ready_o    (sym_ready),
+      .sym_exp_o      (sym_exp),
+      .sym_rd_en_i    (sym_rd_en),
+      .sym_rd_lpair_i (lpair_q),
+      .sym_rd_data_o  (sym_rd_data),
+      .sym_rd_weight_o(sym_rd_weight),
+      .sym_release_i  (sym_release)
   );
 
   // Read the symbol filter rows and the IQ beat once, at issue, and free the

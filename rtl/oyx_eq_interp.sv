@@ -5,31 +5,36 @@
 module oyx_eq_interp
   import oyx_pkg::*;
 (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        clear_i,
-    input  job_ctx_t      [NumSlots-1:0]                ctx_i,
-    input  logic                                        pair_valid_i,
-    input  eq_pair_t                                    pair_i,
-    input  logic                                        pair_accept_i,
-    output logic                                        fbuf_rd_en_o,
-    output fbuf_rd_addr_t                               fbuf_rd_addr_o,
-    input  cplx16_t       [  2*MaxM-1:0]                fbuf_rd_data_i,
-    input  layer_info_t   [NumBanks-1:0][1:0][MaxN-1:0] fbuf_info_i,
-    output logic                                        sym_ready_o,
-    output sym_layer_t    [    MaxN-1:0]                sym_info_o,
-    input  logic                                        sym_rd_en_i,
-    input  logic          [         1:0]                sym_rd_lpair_i,
-    output cplx16_t       [  2*MaxM-1:0]                sym_rd_data_o,
-    input  logic                                        sym_release_i
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  job_ctx_t      [NumSlots-1:0]                     ctx_i,
+    input  logic                                             pair_valid_i,
+    input  eq_pair_t                                         pair_i,
+    input  logic                                             pair_accept_i,
+    output logic                                             fbuf_rd_en_o,
+    output fbuf_rd_addr_t                                    fbuf_rd_addr_o,
+    input  cplx16_t       [  2*MaxM-1:0]                     fbuf_rd_data_i,
+    input  layer_info_t   [NumBanks-1:0][     1:0][MaxN-1:0] fbuf_info_i,
+    output logic                                             sym_ready_o,
+    output logic          [    MaxN-1:0][ExpW-1:0]           sym_exp_o,
+    input  logic                                             sym_rd_en_i,
+    input  logic          [         1:0]                     sym_rd_lpair_i,
+    output cplx16_t       [  2*MaxM-1:0]                     sym_rd_data_o,
+    output weight_t       [         1:0]                     sym_rd_weight_o,
+    input  logic                                             sym_release_i
 );
 
   localparam int unsigned Buffers = 2;
   localparam int unsigned Lanes = 2;
-  localparam int unsigned Stages = 3;
+  localparam int unsigned Stages = 4;
   localparam int unsigned Words = Buffers * MaxN / 2;
-  localparam int unsigned WordW = 2 * MaxM * $bits(cplx16_t);
-  localparam int unsigned Slices = 2 * MaxM / Lanes;
+  localparam int unsigned RowsW = 2 * MaxM * $bits(cplx16_t);
+  localparam int unsigned WordW = RowsW + 2 * WeightW;
+  localparam int unsigned NibbleW = 4;
+  localparam int unsigned Slices = WordW / NibbleW;
+  localparam int unsigned EntryNibbles = Lanes * $bits(cplx16_t) / NibbleW;
+  localparam int unsigned WeightNibbles = WeightW / NibbleW;
   localparam int unsigned OneW = $clog2(InterpOne);
   localparam int unsigned WeightSumW = WeightMantW + 1 + OneW;
   localparam int unsigned LenW = $clog2(WeightSumW + 1);
@@ -57,95 +62,102 @@ module oyx_eq_interp
     logic                   fill_last;
     logic signed [ExpW-1:0] exp;
     logic [WeightExpW-1:0]  weight_exp;
+    logic [ShareW-1:0]      share;
   } op_t;
 
   // Pair being read and its shape
-  logic                                        st_valid_d;
-  logic                                        st_valid_q;
-  logic                                        st_ahead_d;
-  logic                                        st_ahead_q;
-  logic                                        st_done_d;
-  logic                                        st_done_q;
-  eq_pair_t                                    st_pair_d;
-  eq_pair_t                                    st_pair_q;
-  logic                                        st_task_d;
-  logic                                        st_task_q;
-  logic        [         SymW-1:0]             st_sym_d;
-  logic        [         SymW-1:0]             st_sym_q;
-  logic        [              1:0]             st_lpair_d;
-  logic        [              1:0]             st_lpair_q;
-  logic        [              1:0]             lpair_last_d;
-  logic        [              1:0]             lpair_last_q;
-  logic                                        odd_layers_d;
-  logic                                        odd_layers_q;
-  logic        [         SymW-1:0]             sym_last_d;
-  logic        [         SymW-1:0]             sym_last_q;
-  logic        [              1:0]             slice_last_d;
-  logic        [              1:0]             slice_last_q;
-  logic                                        two_occ_d;
-  logic                                        two_occ_q;
-  logic                                        interp_d;
-  logic                                        interp_q;
-  logic        [         SymW-1:0]             split_d;
-  logic        [         SymW-1:0]             split_q;
+  logic                                                st_valid_d;
+  logic                                                st_valid_q;
+  logic                                                st_ahead_d;
+  logic                                                st_ahead_q;
+  logic                                                st_done_d;
+  logic                                                st_done_q;
+  eq_pair_t                                            st_pair_d;
+  eq_pair_t                                            st_pair_q;
+  logic                                                st_task_d;
+  logic                                                st_task_q;
+  logic        [         SymW-1:0]                     st_sym_d;
+  logic        [         SymW-1:0]                     st_sym_q;
+  logic        [              1:0]                     st_lpair_d;
+  logic        [              1:0]                     st_lpair_q;
+  logic        [              1:0]                     lpair_last_d;
+  logic        [              1:0]                     lpair_last_q;
+  logic                                                odd_layers_d;
+  logic                                                odd_layers_q;
+  logic        [         SymW-1:0]                     sym_last_d;
+  logic        [         SymW-1:0]                     sym_last_q;
+  logic        [              1:0]                     slice_last_d;
+  logic        [              1:0]                     slice_last_q;
+  logic                                                two_occ_d;
+  logic                                                two_occ_q;
+  logic                                                interp_d;
+  logic                                                interp_q;
+  logic        [         SymW-1:0]                     split_d;
+  logic        [         SymW-1:0]                     split_q;
 
-  // Words of one layer pair of both tasks and their row operands
-  logic        [              1:0]             fetch_q;
-  cplx16_t     [              1:0][2*MaxM-1:0] hold_q;
-  logic                                        hold_valid_d;
-  logic                                        hold_valid_q;
-  row_setup_t  [              1:0]             setup_q;
-  logic                                        hold_bank_q;
-  logic        [              1:0]             hold_lpair_q;
-  logic                                        hold_two_rows_q;
-  logic                                        hold_fill_last_q;
-  logic        [              1:0]             hold_slice_last_q;
-  logic        [       ShareW-1:0]             hold_share_q;
+  // Task 0 word of one layer pair and the row operands
+  logic                                                fetch_q;
+  cplx16_t     [       2*MaxM-1:0]                     hold_q;
+  logic                                                hold_valid_d;
+  logic                                                hold_valid_q;
+  row_setup_t  [              1:0]                     setup_q;
+  logic                                                hold_bank_q;
+  logic        [              1:0]                     hold_lpair_q;
+  logic                                                hold_two_rows_q;
+  logic                                                hold_fill_last_q;
+  logic        [              1:0]                     hold_slice_last_q;
+  logic        [       ShareW-1:0]                     hold_share_q;
 
   // Lane sequence and symbol buffers
-  logic                                        lane_row_d;
-  logic                                        lane_row_q;
-  logic        [              1:0]             lane_slice_d;
-  logic        [              1:0]             lane_slice_q;
-  logic                                        filling_d;
-  logic                                        filling_q;
-  logic                                        wr_buf_d;
-  logic                                        wr_buf_q;
-  logic                                        rd_buf_d;
-  logic                                        rd_buf_q;
-  logic        [      Buffers-1:0]             busy_d;
-  logic        [      Buffers-1:0]             busy_q;
-  logic        [      Buffers-1:0]             full_d;
-  logic        [      Buffers-1:0]             full_q;
-  logic        [       Stages-1:0]             op_valid_q;
-  op_t         [       Stages-1:0]             op_q;
-  sym_layer_t  [      Buffers-1:0][  MaxN-1:0] layer_q;
+  logic                                                lane_row_d;
+  logic                                                lane_row_q;
+  logic        [              1:0]                     lane_slice_d;
+  logic        [              1:0]                     lane_slice_q;
+  logic                                                filling_d;
+  logic                                                filling_q;
+  logic                                                wr_buf_d;
+  logic                                                wr_buf_q;
+  logic                                                rd_buf_d;
+  logic                                                rd_buf_q;
+  logic        [      Buffers-1:0]                     busy_d;
+  logic        [      Buffers-1:0]                     busy_q;
+  logic        [      Buffers-1:0]                     full_d;
+  logic        [      Buffers-1:0]                     full_q;
+  logic        [       Stages-1:0]                     op_valid_q;
+  op_t         [       Stages-1:0]                     op_q;
+  logic        [      Buffers-1:0][MaxN-1:0][ExpW-1:0] exp_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   // Only the shape fields of the job context are used
-  job_ctx_t                                    take_ctx;
+  job_ctx_t                                            take_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                        take;
-  logic                                        fetch_go;
-  logic                                        lane_go;
-  logic                                        row_last;
-  logic                                        slice_last;
-  logic                                        lpair_end;
-  logic        [InterpWeightW-1:0]             share;
-  logic                                        fill_mix;
-  logic                                        fill_src;
-  row_setup_t  [              1:0]             setup;
-  row_setup_t                                  lane_setup;
-  op_t                                         lane_op;
-  op_t                                         done_op;
-  logic                                        write;
-  logic        [       Slices-1:0]             write_slices;
-  logic signed [   InterpSumW-1:0]             entry_sum         [Lanes][2];
+  logic                                                take;
+  logic                                                fetch_go;
+  logic                                                lane_go;
+  logic                                                row_last;
+  logic                                                slice_last;
+  logic                                                lpair_end;
+  logic        [InterpWeightW-1:0]                     share;
+  logic                                                fill_mix;
+  logic                                                fill_src;
+  row_setup_t  [              1:0]                     setup;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The row exponents travel with the lane cycle from its start, and the share
+  // is spent at the multiply
+  row_setup_t                                          lane_setup;
+  op_t                                                 lane_op;
+  op_t                                                 done_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                                write;
+  logic        [       Slices-1:0]                     write_slices;
+  weight_t                                             write_weight;
+  logic        [        WordW-1:0]                     rd_word;
+  logic signed [   InterpSumW-1:0]                     entry_sum         [Lanes][2];
   /* verilator lint_off UNUSEDSIGNAL */
   // A mixed weight is never negative and stays below 2^23
-  logic signed [   InterpSumW-1:0]             weight_sum;
+  logic signed [   InterpSumW-1:0]                     weight_sum;
   /* verilator lint_on UNUSEDSIGNAL */
-  cplx16_t     [        Lanes-1:0]             entry;
+  cplx16_t     [        Lanes-1:0]                     entry;
 
   // Limit an alignment shift to the range in which it still changes a value
   function automatic logic [InterpAlignW-1:0] limit_shift(logic [ExpW:0] shift);
@@ -245,9 +257,10 @@ module oyx_eq_interp
     end
   end
 
-  // Read both words of a layer pair when the hold registers free up
-  assign fetch_go = st_valid_q && !st_done_q && (fetch_q == '0) && (!hold_valid_q || lpair_end)
-      && !clear_i;
+  // Read the task 0 word of a layer pair once the hold register is free. The
+  // lanes read the task 1 word again in every cycle, so the two never meet on
+  // the read port.
+  assign fetch_go = st_valid_q && !st_done_q && !fetch_q && !hold_valid_q && !clear_i;
 
   // Step through layer pairs, symbols and tasks in the order of the items
   always_comb begin
@@ -309,8 +322,7 @@ module oyx_eq_interp
     end
   end
 
-  // Read the task 0 word with the fetch and the task 1 word a cycle later
-  assign fbuf_rd_en_o = fetch_go || fetch_q[0];
+  assign fbuf_rd_en_o = fetch_go || lane_go;
 
   always_comb begin
     if (fetch_go) begin
@@ -330,11 +342,8 @@ module oyx_eq_interp
       hold_slice_last_q <= slice_last_q;
       hold_share_q      <= fill_mix ? share[ShareW-1:0] : '0;
     end
-    if (fetch_q[0]) begin
-      hold_q[0] <= fbuf_rd_data_i;
-    end
-    if (fetch_q[1]) begin
-      hold_q[1] <= fbuf_rd_data_i;
+    if (fetch_q) begin
+      hold_q <= fbuf_rd_data_i;
     end
   end
 
@@ -367,7 +376,7 @@ module oyx_eq_interp
         wr_buf_d  = !wr_buf_q;
       end
     end
-    if (fetch_q[1]) begin
+    if (fetch_q) begin
       hold_valid_d = 1'b1;
     end
 
@@ -380,7 +389,7 @@ module oyx_eq_interp
     end
   end
 
-  assign lane_setup = setup_q[lane_row_q];
+  assign lane_setup = setup_q[op_q[0].row];
 
   always_comb begin
     lane_op            = '0;
@@ -390,17 +399,18 @@ module oyx_eq_interp
     lane_op.slice      = lane_slice_q;
     lane_op.row_first  = (lane_slice_q == '0);
     lane_op.fill_last  = lpair_end && hold_fill_last_q;
-    lane_op.exp        = lane_setup.exp;
-    lane_op.weight_exp = lane_setup.weight_exp;
+    lane_op.exp        = setup_q[lane_row_q].exp;
+    lane_op.weight_exp = setup_q[lane_row_q].weight_exp;
+    lane_op.share      = hold_share_q;
   end
 
-  // Mix two entries of a row per cycle, and the weight of the row beside them
+  // Mix two entries of a row per cycle, and the weight of the row beside them,
+  // in the cycle after the task 1 word is read
   for (genvar l = 0; l < Lanes; l++) begin : gen_lanes
     cplx16_t [1:0] source;
 
-    for (genvar t = 0; t < 2; t++) begin : gen_source
-      assign source[t] = hold_q[t][{lane_row_q, lane_slice_q, 1'(l)}];
-    end
+    assign source[0] = hold_q[{op_q[0].row, op_q[0].slice, 1'(l)}];
+    assign source[1] = fbuf_rd_data_i[{op_q[0].row, op_q[0].slice, 1'(l)}];
 
     for (genvar p = 0; p < 2; p++) begin : gen_parts
       logic [1:0][InterpLaneW-1:0] value;
@@ -418,7 +428,7 @@ module oyx_eq_interp
           .sel_i   (lane_setup.sel),
           .mix_i   (lane_setup.mix),
           .zero_i  (lane_setup.zero),
-          .weight_i(hold_share_q),
+          .weight_i(op_q[1].share),
           .sum_o   (entry_sum[l][p])
       );
     end
@@ -439,7 +449,7 @@ module oyx_eq_interp
       .sel_i   (lane_setup.sel),
       .mix_i   (lane_setup.mix),
       .zero_i  (lane_setup.zero),
-      .weight_i(hold_share_q),
+      .weight_i(op_q[1].share),
       .sum_o   (weight_sum)
   );
 
@@ -458,10 +468,21 @@ module oyx_eq_interp
     op_q <= {op_q[Stages-2:0], lane_op};
   end
 
-  // Write the mixed entries into their slice, and the row values once a row
+  // Write the mixed entries into their slice, and the row weight beside the
+  // rows with the first slice of the row
   assign done_op = op_q[Stages-1];
   assign write = op_valid_q[Stages-1];
-  assign write_slices = write ? (Slices'(1) << {done_op.row, done_op.slice}) : '0;
+  assign write_weight = normalize(weight_sum[WeightSumW-1:0], done_op.weight_exp);
+
+  always_comb begin
+    write_slices = '0;
+    if (write) begin
+      write_slices[EntryNibbles*{done_op.row, done_op.slice}+:EntryNibbles] = '1;
+      if (done_op.row_first) begin
+        write_slices[RowsW/NibbleW+WeightNibbles*done_op.row+:WeightNibbles] = '1;
+      end
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
@@ -479,18 +500,18 @@ module oyx_eq_interp
       .clk_i  (clk_i),
       .we_i   (write_slices),
       .waddr_i({done_op.buffer, done_op.lpair}),
-      .wdata_i({Slices{entry}}),
+      .wdata_i({write_weight, write_weight, {(RowsW / $bits(entry)) {entry}}}),
       .re_i   (sym_rd_en_i),
       .raddr_i({rd_buf_q, sym_rd_lpair_i}),
-      .rdata_o(sym_rd_data_o)
+      .rdata_o(rd_word)
   );
+
+  assign sym_rd_data_o   = rd_word[RowsW-1:0];
+  assign sym_rd_weight_o = rd_word[WordW-1:RowsW];
 
   always_ff @(posedge clk_i) begin
     if (write && done_op.row_first) begin
-      layer_q[done_op.buffer][{
-        done_op.lpair, done_op.row
-      }] <=
-      '{exp: done_op.exp, weight: normalize(weight_sum[WeightSumW-1:0], done_op.weight_exp)};
+      exp_q[done_op.buffer][{done_op.lpair, done_op.row}] <= done_op.exp;
     end
   end
 
@@ -521,7 +542,7 @@ module oyx_eq_interp
   end
 
   assign sym_ready_o = full_q[rd_buf_q];
-  assign sym_info_o  = layer_q[rd_buf_q];
+  assign sym_exp_o   = exp_q[rd_buf_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -531,7 +552,7 @@ module oyx_eq_interp
       st_task_q    <= 1'b0;
       st_sym_q     <= '0;
       st_lpair_q   <= '0;
-      fetch_q      <= '0;
+      fetch_q      <= 1'b0;
       hold_valid_q <= 1'b0;
       lane_row_q   <= 1'b0;
       lane_slice_q <= '0;
@@ -547,7 +568,7 @@ module oyx_eq_interp
       st_task_q    <= st_task_d;
       st_sym_q     <= st_sym_d;
       st_lpair_q   <= st_lpair_d;
-      fetch_q      <= clear_i ? '0 : {fetch_q[0], fetch_go};
+      fetch_q      <= fetch_go;
       hold_valid_q <= hold_valid_d;
       lane_row_q   <= lane_row_d;
       lane_slice_q <= lane_slice_d;
@@ -577,10 +598,18 @@ module oyx_eq_interp
               (st_ahead_q && !clear_i) |-> (pair_valid_i && (pair_i == st_pair_q)))
   `OYX_ASSERT_NEVER(FetchKilledPair, fetch_go && st_pair_q.pair.killed)
 
-  // Refill the hold registers only in or after their last lane cycle
-  `OYX_ASSERT_NEVER(FetchIntoHeldWords, fetch_go && hold_valid_q && !lpair_end)
-  `OYX_ASSERT_NEVER(HoldFilledTwice, fetch_q[1] && hold_valid_q)
-  `OYX_ASSERT_ONEHOT0(OneFetchStep, {fetch_go, fetch_q})
+  // Refill the hold register only after its last lane cycle, and share the
+  // read port between the two
+  `OYX_ASSERT_NEVER(HoldFilledTwice, fetch_q && hold_valid_q)
+  `OYX_ASSERT_ONEHOT0(OneReadPerCycle, {fetch_go, lane_go})
+  `OYX_ASSERT_NEVER(HoldChangesUnderLanes, fetch_q && op_valid_q[0])
+
+  // One shifter per lane serves both rows
+  `OYX_ASSERT_NEVER(TwoEntryShifts,
+                    op_valid_q[0] && (lane_setup.shift[0] != '0) && (lane_setup.shift[1] != '0))
+  `OYX_ASSERT_NEVER(
+      TwoWeightShifts,
+      op_valid_q[0] && (lane_setup.weight_shift[0] != '0) && (lane_setup.weight_shift[1] != '0))
 
   // Fill a buffer only while it is busy and not full, read it only while full
   `OYX_ASSERT_NEVER(FillFullBuffer, write && full_q[done_op.buffer])

@@ -13,6 +13,7 @@ module oyx_eq_interp_lane
     input  logic                                              sel_i,
     input  logic                                              mix_i,
     input  logic                                              zero_i,
+    // Share of occasion 1, given one cycle after the values
     input  logic        [InterpWeightW-2:0]                   weight_i,
     output logic signed [   InterpSumW-1:0]                   sum_o
 );
@@ -21,15 +22,18 @@ module oyx_eq_interp_lane
   localparam int unsigned OneW = $clog2(InterpOne);
   localparam logic signed [InterpSumW-1:0] Half = Round ? InterpSumW'(InterpOne / 2) : '0;
 
-  logic signed [  InterpLaneW-1:0] aligned  [2];
-  logic signed [  InterpLaneW-1:0] base_d;
-  logic signed [  InterpLaneW-1:0] diff_d;
-  logic signed [  InterpLaneW-1:0] base_q;
-  logic signed [  InterpLaneW-1:0] diff_q;
-  logic        [InterpWeightW-2:0] weight_q;
-  logic signed [  InterpLaneW-1:0] base2_q;
-  logic signed [        ProdW-1:0] prod_q;
-  logic signed [   InterpSumW-1:0] sum_q;
+  logic                           swap;
+  logic        [ InterpLaneW-1:0] to_shift;
+  logic        [InterpAlignW-1:0] amount;
+  logic signed [ InterpLaneW-1:0] shifted;
+  logic signed [ InterpLaneW-1:0] aligned  [2];
+  logic signed [ InterpLaneW-1:0] base_d;
+  logic signed [ InterpLaneW-1:0] diff_d;
+  logic signed [ InterpLaneW-1:0] base_q;
+  logic signed [ InterpLaneW-1:0] diff_q;
+  logic signed [ InterpLaneW-1:0] base2_q;
+  logic signed [       ProdW-1:0] prod_q;
+  logic signed [  InterpSumW-1:0] sum_q;
 
   // Form rnd(v, k) as a shift by k - 1 and a halving with carry. Shifts stop
   // at 17, past which every 17-bit value rounds to zero.
@@ -43,13 +47,18 @@ module oyx_eq_interp_lane
     return InterpLaneW'(part >>> 1);
   endfunction
 
-  // Align both rows and form the difference
+  // Align the row with the lower exponent and form the difference. At most one
+  // of the two shifts is not zero, so one shifter serves both rows.
+  assign swap     = (shift_i[0] != '0);
+  assign to_shift = swap ? value_i[0] : value_i[1];
+  assign amount   = swap ? shift_i[0] : shift_i[1];
+  assign shifted  = align($signed(to_shift), amount);
+
   always_comb begin
-    for (int t = 0; t < 2; t++) begin
-      aligned[t] = align($signed(value_i[t]), shift_i[t]);
-    end
-    base_d = sel_i ? aligned[1] : aligned[0];
-    diff_d = mix_i ? (aligned[1] - aligned[0]) : '0;
+    aligned[0] = swap ? shifted : $signed(value_i[0]);
+    aligned[1] = swap ? $signed(value_i[1]) : shifted;
+    base_d     = sel_i ? aligned[1] : aligned[0];
+    diff_d     = mix_i ? (aligned[1] - aligned[0]) : '0;
     if (zero_i) begin
       base_d = '0;
       diff_d = '0;
@@ -57,14 +66,13 @@ module oyx_eq_interp_lane
   end
 
   always_ff @(posedge clk_i) begin
-    base_q   <= base_d;
-    diff_q   <= diff_d;
-    weight_q <= weight_i;
+    base_q <= base_d;
+    diff_q <= diff_d;
   end
 
   // Multiply the difference by the share of occasion 1
   always_ff @(posedge clk_i) begin
-    prod_q  <= ProdW'(diff_q * $signed({1'b0, weight_q}));
+    prod_q  <= ProdW'(diff_q * $signed({1'b0, weight_i}));
     base2_q <= base_q;
   end
 

@@ -443,12 +443,6 @@ package oyx_pkg;
     logic [1:0] lpair;
   } fbuf_rd_addr_t;
 
-  // Row exponent and LLR weight of one layer of a symbol filter
-  typedef struct packed {
-    logic signed [ExpW-1:0] exp;
-    weight_t weight;
-  } sym_layer_t;
-
   // Items from eq through demap to pack
   typedef enum logic {
     ITEM_SYMBOL = 1'b0,

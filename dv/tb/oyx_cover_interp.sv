@@ -30,7 +30,7 @@ module oyx_cover_interp (
 endmodule
 
 // The weight classes are sampled at the first read of each symbol of an
-// INTERP job, the alignment and dead rows at the lane cycles of mixed rows
+// INTERP job, the alignment and dead rows in the first lane stage of mixed rows
 bind oyx_eq oyx_cover_interp u_cover_interp (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
@@ -39,13 +39,13 @@ bind oyx_eq oyx_cover_interp u_cover_interp (
     .weight_one(u_interp.fetch_go && u_interp.interp_q && u_interp.st_lpair_q == '0 &&
                 32'(u_interp.share) == oyx_pkg::InterpOne),
     .weight_mix(u_interp.fetch_go && u_interp.fill_mix && u_interp.st_lpair_q == '0),
-    .align_wide(u_interp.lane_go && u_interp.lane_setup.mix &&
+    .align_wide(u_interp.op_valid_q[0] && u_interp.lane_setup.mix &&
                 (32'(u_interp.lane_setup.shift[0]) >= 16 ||
                  32'(u_interp.lane_setup.shift[1]) >= 16)),
-    .dead_one_task(u_interp.lane_go && u_interp.hold_share_q != '0 &&
-                   u_interp.lane_setup.zero && u_interp.lane_slice_q == '0 &&
-                   (fbuf_info_i[u_interp.hold_bank_q][0][{u_interp.hold_lpair_q, u_interp.lane_row_q}].dead
-                    != fbuf_info_i[u_interp.hold_bank_q][1][{u_interp.hold_lpair_q, u_interp.lane_row_q}].dead)),
+    .dead_one_task(u_interp.op_valid_q[0] && u_interp.op_q[0].share != '0 &&
+                   u_interp.lane_setup.zero && u_interp.op_q[0].row_first &&
+                   (fbuf_info_i[u_interp.hold_bank_q][0][{u_interp.op_q[0].lpair, u_interp.op_q[0].row}].dead
+                    != fbuf_info_i[u_interp.hold_bank_q][1][{u_interp.op_q[0].lpair, u_interp.op_q[0].row}].dead)),
     .late_fill(active_q && mac_item && beat_ready && !sym_ready),
     .both_buffers(u_interp.write && u_interp.full_q[!u_interp.done_op.buffer])
 );
