@@ -457,14 +457,16 @@ one task (chosen by SPLIT, or the task of the PRB with one occasion), so the
 symbol filter is the stored filter bit for bit. For a weight between, it
 mixes both tasks by the rule of section Filter interpolation.
 
-For each layer pair of a symbol the stage reads the word of task 0 and, in
-the next cycle, the word of task 1, and keeps both in two 512-bit hold
-registers. In the cycle of the first read it also fixes the operands of both
-rows from the exponents, weights and flags of the bank: the source task of a
-copy, the exponent X and the four alignment shifts of a mix, or a dead row.
-Two complex mixing lanes then take two entries of one row per cycle, so a
-row takes ceil(M/2) cycles, and a fifth, real lane mixes the weight of the
-row in its first cycle. A lane runs in three stages:
+For each layer pair of a symbol the stage reads the word of task 0 into a
+512-bit hold register. In the same cycle it fixes the operands of both rows
+from the exponents, weights and flags of the bank: the source task of a copy,
+the exponent X and the alignment shifts of a mix, or a dead row. Two complex
+mixing lanes then take two entries of one row per cycle, so a row takes
+ceil(M/2) cycles, and a fifth, real lane mixes the weight of the row in its
+first cycle. The word of task 1 is not held. The stage reads it again in
+every lane cycle and the lanes take their entries from the registered output
+of the filter store in the next cycle, which saves 512 flops, and the read
+port has no other user while the lanes run. A lane runs in three stages:
 
 .. list-table::
    :header-rows: 1
@@ -472,9 +474,10 @@ row in its first cycle. A lane runs in three stages:
    * - Stage
      - Work
    * - 1
-     - Select the entries from the hold registers, align both by their rounding
-       shift (limited to 17, past which every value rounds to zero), form the
-       difference of task 1 and task 0
+     - Select the entries from the hold register and the filter store output,
+       align the one with the lower exponent by its rounding shift (limited to
+       17, past which every value rounds to zero), form the difference of task
+       1 and task 0
    * - 2
      - Multiply the difference (17 bits) by the weight a (7 bits, because 0
        and 128 are copies)
@@ -482,13 +485,13 @@ row in its first cycle. A lane runs in three stages:
      - Add 128 times the base value, and 64 for an entry
    * - Write
      - Write the two entries into their 64-bit slice of the symbol filter, and
-       in the first cycle of a row its exponent and normalized weight
+       in the first cycle of a row its normalized weight and its exponent
 
 A copy goes through the same lanes with the source task as base and a
 difference of zero, which gives back the stored entry and weight exactly. A
-dead row is forced to zero at stage 1. The stage reads the next layer pair in
-the last lane cycle of the current one, so two idle lane cycles separate the
-layer pairs of a symbol.
+dead row is forced to zero at stage 1. The stage reads the task 0 word of the
+next layer pair in the cycle after the last read of the current one, so two
+idle lane cycles separate the layer pairs of a symbol.
 
 The two symbol filters are used in turn. A symbol filter is claimed by the
 first lane cycle of its symbol, becomes full after its last write, and is
@@ -509,10 +512,10 @@ never earlier. By then the stage has read all of its rows, because each
 symbol filter of the pair is full before the items of its symbol are issued.
 No other bank state is ever read (assertion ReadOnlyHeldBank of oyx_fbuf,
 StageReadsHeldBank of oyx_eq, and the stage reads in the proof of
-dv/formal/job_banks.sby). A soft reset clears the stage, its hold registers
+dv/formal/job_banks.sby). A soft reset clears the stage, its hold register
 and both symbol filters.
 
-A symbol filter is ready W + 3 cycles after its buffer has been freed, with
+A symbol filter is ready W + 4 cycles after its buffer has been freed, with
 W = N ceil(M/2) + 2 (ceil(N/2) - 1) lane cycles, because its first layer pair
 is read in advance. The MAC array spends 12 ceil(N/2) cycles on a symbol (12 N
 with LayersPerCycle = 1), so a pair whose bank is FULL in time runs without a
@@ -529,42 +532,42 @@ fill for each N.
      - MAC cycles per symbol, LayersPerCycle 1
    * - 1
      - 4
-     - 7
+     - 8
      - 12
      - 12
    * - 2
      - 8
-     - 11
+     - 12
      - 12
      - 24
    * - 3
      - 14
-     - 17
+     - 18
      - 24
      - 36
    * - 4
      - 18
-     - 21
+     - 22
      - 24
      - 48
    * - 5
      - 24
-     - 27
+     - 28
      - 36
      - 60
    * - 6
      - 28
-     - 31
+     - 32
      - 36
      - 72
    * - 7
      - 34
-     - 37
+     - 38
      - 48
      - 84
    * - 8
      - 38
-     - 41
+     - 42
      - 48
      - 96
 
@@ -573,15 +576,23 @@ pair costs the fill of the first symbol. At 8 x 8 that filter is ready 45
 cycles after the pair is offered, of which the 8 report items cover 8, so the
 pair starts 36 cycles later than without the stage.
 
-The symbol filters are 8 words of 512 bits (buffer 4 + layer / 2, the even
-layer in bits 255:0) in twelve fakeregfile_32x46, which the stage asks the
-wrapper for (parameter Shallow). Row exponents and weights of both symbol
-filters (2 x 8 x 28 bits) are flops. The register files were chosen because
-they are smaller. A Yosys mapping of oyx_eq_interp alone to the ASAP7 cells
-at the slow corner gave 4,594 um2 of cells with the symbol filters in flops,
-and 1,860 um2 of cells plus 1,226 um2 of macros with the register files, that
-is 3,086 um2 or about 3.6% of the block. The stage has not been through make
-synth yet.
+The symbol filters are 8 words of 552 bits (buffer 4 + layer / 2) in twelve
+fakeregfile_32x46, which the stage asks the wrapper for (parameter Shallow).
+A word holds the even row in bits 255:0, the odd row in bits 511:256 and the
+two weights in bits 531:512 and 551:532, which fill the 40 bits that the
+macros leave beyond the rows. The weights of an item therefore arrive with
+its filter rows, in the read stage of the MAC array. The row exponents of
+both symbol filters (2 x 8 x 8 bits) are flops, because the MAC array needs
+them at issue.
+
+The register files were chosen because they are smaller. make synth of
+oyx_eq_interp alone (SYNTH_UNIT=oyx_eq_interp) gives 16,279 cells of 1,930
+um2 and 1,226 um2 of macros, 3,156 um2 in all or 3.7% of the block, with a
+worst setup slack of 733 ps at the slow corner before placement, on the path
+from the filter store output through a lane's first stage. A Yosys mapping
+of an earlier version that held both words gave 4,594 um2 of cells with the
+symbol filters in flops against 1,860 um2 of cells and 1,226 um2 of macros
+with the register files.
 
 A complex product of a sample a + jb and a filter entry c + jd takes three
 real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
