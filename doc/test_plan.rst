@@ -553,6 +553,37 @@ within about 128 of 2^23 and the gain mantissa lies within about 256 of 2^24.
 8192 + j h_im at zero noise) before it runs them. The low side cannot
 saturate, because rnd(S[m], sh) is at least -2^23.
 
+Filter interpolation stage
+--------------------------
+
+``oyx_cover_interp.sv`` binds the cover points of the interpolation stage to
+oyx_eq. The weight classes are taken at the first read of each symbol of an
+INTERP job. The alignment and dead-row points are taken in the first lane
+stage of a mixed row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 24 40
+
+   * - Case
+     - Tests that reach it
+     - Cover points
+   * - Weight 0, weight 128 and a weight between
+     - ``interp_mix``, ``perf_slot_interp``
+     - ``interp_weight_zero``, ``interp_weight_one``, ``interp_weight_mix``
+   * - Alignment shift of 16 or more on a mixed row
+     - ``interp_exponent_gap``
+     - ``interp_align_wide``
+   * - A layer dead in one task only, with a weight between
+     - ``interp_dead_one_task``
+     - ``interp_dead_one_task``
+   * - An item with MAC work and its IQ beat waits for its symbol filter
+     - ``interp_mix``, ``perf_slot_interp``
+     - ``interp_late_fill``
+   * - One symbol filter written while the other is full
+     - ``interp_mix``, ``perf_slot_interp``
+     - ``interp_both_buffers``
+
 Resets
 ------
 
