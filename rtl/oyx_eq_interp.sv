@@ -40,7 +40,7 @@ module oyx_eq_interp
   localparam int unsigned LenW = $clog2(WeightSumW + 1);
   localparam int unsigned ShareW = InterpWeightW - 1;
 
-  // Operands of one layer row of a symbol, fixed when its words are read
+  // Operands of one layer row of a symbol, fixed when its task 0 word is read
   typedef struct packed {
     logic                         sel;
     logic                         mix;
