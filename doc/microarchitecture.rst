@@ -445,6 +445,92 @@ symbols takes 576 cycles of MAC work and 585 cycles with its report items
 and the gap between pairs. A killed pair reads no IQ and sends its items
 without MAC work.
 
+A complex product of a sample a + jb and a filter entry c + jd takes three
+real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
+part is k1 - k3 and the imaginary part k1 + k2. The 17-bit sums are formed in
+the stage before the products, a + b once per antenna for both layers and
+d - c and c + d once per coefficient, so the 16 complex products take 48
+multipliers of 16 x 17 bits instead of 64. Every step is exact, and the
+result is the same integer as with four multipliers.
+
+No stage behind the issue stage can stall, so no RAM read is ever
+repeated. An item is issued only while fewer than 9 items are counted between
+the issue stage and the FIFO output, so the FIFO can never overflow and
+item_ready_i reaches the FIFO alone. The nine entries cover the eight
+cycles from issue to the FIFO output and the cycle in which a popped entry
+returns its credit, so the equalizer keeps one item per cycle as long as
+demap takes one per cycle.
+
+oyx_demap takes one item per cycle through three stages: the scaled symbol z,
+the product wm z for each part, and the weighted term of every bit. KQ is
+applied as a sum of at most six shifted copies of x, one for each nonzero
+digit of its canonical signed-digit form, instead of a multiplier. The
+nearest levels of each bit are found by table from the bin of abs(z),
+because every decision threshold lies on a multiple of the level spacing.
+Within a bin, t / 1024 is s span (abs(z) - 256 mid), where span and mid are
+half the difference and the mean of the two nearest levels and s is the sign
+that favours bit 0. Each bit's term is then s sgn(z) span (wm z) minus
+s 256 (span mid) wm. The wide product wm z is formed once per part and
+shared by the bits of that part. The table gives span as one or two shifted
+copies of wm z (7 as 8 minus 1), and the offset span mid, which is at most 56,
+for a narrow product with wm. Each bit adds the three parts in one carry-save
+sum and negates a part by inverting it and adding one.
+
+The term wm t / 1024 fits in 39 bits and is shifted by 39 - we, which is at
+least 8, so the lowest 7 bits are dropped before the stage register. The
+output logic shifts out only the nine bits of the quotient that reach the
+LLR. It saturates when the bits above them are not all copies of the sign,
+and also when the quotient is 255 or -256, because those round beyond 127.
+Its result goes into the output buffer without a further register.
+
+The demapper pipeline never stalls, and llr_ready_i reaches only its output
+buffer. An item is taken only when the buffer has a free entry, which is
+reserved for it at once. Its pass-through fields wait in the entry while the
+stages compute its LLRs, and the LLRs with their saturation count join them
+in item order. An entry is held from the cycle after the item is taken to the
+cycle in which pack takes it, so the buffer has five entries (the three
+stages plus two) and the demapper keeps up with one item per cycle while
+llr_ready_i is high. item_ready_o is the not-full flag of the buffer.
+
+The Layers parameter of oyx_demap sets the number of layer datapaths, and
+its default of 2 is the product. A layout at reduced size can set it to 1.
+A two-layer symbol item then takes two cycles. In the first, layer 0 enters
+the datapath with item_ready_o low, and in the second, layer 1 enters and the
+item is taken. The buffer entry is checked in the first cycle and stays free
+for the second, because no other item can be taken in between. The LLRs of
+layer 0 wait in a register for those of layer 1. Report items and one-layer
+items still take one cycle. The demapper then keeps up with one two-layer
+item every two cycles, which is half the rate that the equalizer reaches at
+N = 8. On a testbench built with DemapLayers = 1
+(make -C dv/tb build BUILD=$PWD/build/tb_demap1 PARAMS=DemapLayers=1),
+the slot job of test perf_slot takes 318,235 cycles against the limit of
+184,000, so the reduced size serves layout only. At the top level you set it
+through the DemapLayers parameter of oyx_top, which reaches only oyx_demap.
+For a layout of the unit alone, the flow takes it from VERILOG_TOP_PARAMS,
+for example
+PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
+
+The table gives the demapper synthesized alone with
+SYNTH_UNIT=oyx_demap make synth, and with VERILOG_TOP_PARAMS="Layers 1" added
+for the reduced size. Slack is the worst setup slack at the slow corner
+before placement, at 2,604 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layers
+     - Standard cells
+     - Area (um2)
+     - Setup slack (ps)
+   * - 2
+     - 38,300
+     - 4,544
+     - 445
+   * - 1
+     - 22,512
+     - 2,738
+     - 525
+
 Filter interpolation stage
 ^^^^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -463,10 +549,11 @@ from the exponents, weights and flags of the bank: the source task of a copy,
 the exponent X and the alignment shifts of a mix, or a dead row. Two complex
 mixing lanes then take two entries of one row per cycle, so a row takes
 ceil(M/2) cycles, and a fifth, real lane mixes the weight of the row in its
-first cycle. The word of task 1 is not held. The stage reads it again in
-every lane cycle and the lanes take their entries from the registered output
-of the filter store in the next cycle, which saves 512 flops, and the read
-port has no other user while the lanes run. A lane runs in three stages:
+first cycle. The word of task 1 is not held, which saves 512 flops. The
+stage reads it again in every lane cycle, because the read port has no other
+user while the lanes run, and the lanes take their entries from the
+registered output of the filter store in the next cycle. A lane runs in three
+stages:
 
 .. list-table::
    :header-rows: 1
@@ -589,96 +676,9 @@ The register files were chosen because they are smaller. make synth of
 oyx_eq_interp alone (SYNTH_UNIT=oyx_eq_interp) gives 16,279 cells of 1,930
 um2 and 1,226 um2 of macros, 3,156 um2 in all or 3.7% of the block, with a
 worst setup slack of 733 ps at the slow corner before placement, on the path
-from the filter store output through a lane's first stage. A Yosys mapping
-of an earlier version that held both words gave 4,594 um2 of cells with the
-symbol filters in flops against 1,860 um2 of cells and 1,226 um2 of macros
-with the register files.
-
-A complex product of a sample a + jb and a filter entry c + jd takes three
-real multiplies, k1 = c(a + b), k2 = a(d - c) and k3 = b(c + d). The real
-part is k1 - k3 and the imaginary part k1 + k2. The 17-bit sums are formed in
-the stage before the products, a + b once per antenna for both layers and
-d - c and c + d once per coefficient, so the 16 complex products take 48
-multipliers of 16 x 17 bits instead of 64. Every step is exact, and the
-result is the same integer as with four multipliers.
-
-No stage behind the issue stage can stall, so no RAM read is ever
-repeated. An item is issued only while fewer than 9 items are counted between
-the issue stage and the FIFO output, so the FIFO can never overflow and
-item_ready_i reaches the FIFO alone. The nine entries cover the eight
-cycles from issue to the FIFO output and the cycle in which a popped entry
-returns its credit, so the equalizer keeps one item per cycle as long as
-demap takes one per cycle.
-
-oyx_demap takes one item per cycle through three stages: the scaled symbol z,
-the product wm z for each part, and the weighted term of every bit. KQ is
-applied as a sum of at most six shifted copies of x, one for each nonzero
-digit of its canonical signed-digit form, instead of a multiplier. The
-nearest levels of each bit are found by table from the bin of abs(z),
-because every decision threshold lies on a multiple of the level spacing.
-Within a bin, t / 1024 is s span (abs(z) - 256 mid), where span and mid are
-half the difference and the mean of the two nearest levels and s is the sign
-that favours bit 0. Each bit's term is then s sgn(z) span (wm z) minus
-s 256 (span mid) wm. The wide product wm z is formed once per part and
-shared by the bits of that part. The table gives span as one or two shifted
-copies of wm z (7 as 8 minus 1), and the offset span mid, which is at most 56,
-for a narrow product with wm. Each bit adds the three parts in one carry-save
-sum and negates a part by inverting it and adding one.
-
-The term wm t / 1024 fits in 39 bits and is shifted by 39 - we, which is at
-least 8, so the lowest 7 bits are dropped before the stage register. The
-output logic shifts out only the nine bits of the quotient that reach the
-LLR. It saturates when the bits above them are not all copies of the sign,
-and also when the quotient is 255 or -256, because those round beyond 127.
-Its result goes into the output buffer without a further register.
-
-The demapper pipeline never stalls, and llr_ready_i reaches only its output
-buffer. An item is taken only when the buffer has a free entry, which is
-reserved for it at once. Its pass-through fields wait in the entry while the
-stages compute its LLRs, and the LLRs with their saturation count join them
-in item order. An entry is held from the cycle after the item is taken to the
-cycle in which pack takes it, so the buffer has five entries (the three
-stages plus two) and the demapper keeps up with one item per cycle while
-llr_ready_i is high. item_ready_o is the not-full flag of the buffer.
-
-The Layers parameter of oyx_demap sets the number of layer datapaths, and
-its default of 2 is the product. A layout at reduced size can set it to 1.
-A two-layer symbol item then takes two cycles. In the first, layer 0 enters
-the datapath with item_ready_o low, and in the second, layer 1 enters and the
-item is taken. The buffer entry is checked in the first cycle and stays free
-for the second, because no other item can be taken in between. The LLRs of
-layer 0 wait in a register for those of layer 1. Report items and one-layer
-items still take one cycle. The demapper then keeps up with one two-layer
-item every two cycles, which is half the rate that the equalizer reaches at
-N = 8. On a testbench built with DemapLayers = 1
-(make -C dv/tb build BUILD=$PWD/build/tb_demap1 PARAMS=DemapLayers=1),
-the slot job of test perf_slot takes 318,235 cycles against the limit of
-184,000, so the reduced size serves layout only. At the top level you set it
-through the DemapLayers parameter of oyx_top, which reaches only oyx_demap.
-For a layout of the unit alone, the flow takes it from VERILOG_TOP_PARAMS,
-for example
-PNR_UNITS=oyx_demap VERILOG_TOP_PARAMS="Layers 1" make pnr.
-
-The table gives the demapper synthesized alone with
-SYNTH_UNIT=oyx_demap make synth, and with VERILOG_TOP_PARAMS="Layers 1" added
-for the reduced size. Slack is the worst setup slack at the slow corner
-before placement, at 2,604 ps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Layers
-     - Standard cells
-     - Area (um2)
-     - Setup slack (ps)
-   * - 2
-     - 38,300
-     - 4,544
-     - 445
-   * - 1
-     - 22,512
-     - 2,738
-     - 525
+from the filter store output through a lane's first stage. In a Yosys
+mapping to the ASAP7 cells, symbol filters in flops took about 1,500 um2 more
+than the twelve macros.
 
 Augmented matrix unit
 ~~~~~~~~~~~~~~~~~~~~~
