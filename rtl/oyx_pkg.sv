@@ -25,6 +25,7 @@ package oyx_pkg;
   localparam int unsigned QueueW = 4;
   localparam int unsigned LevelW = 5;
   localparam int unsigned DescWords = 20;
+  localparam int unsigned DescWordW = 5;
   localparam int unsigned CmplWords = 8;
 
   // Bus widths

@@ -21,7 +21,7 @@ module oyx_ram_1r1w #(
   localparam int unsigned AddrW = $clog2(Depth);
   localparam int unsigned SliceW = Width / Slices;
   localparam int unsigned FlopMaxBits = 4096;
-  localparam bit UseMacro = (Depth * Width) > FlopMaxBits;
+  localparam bit UseMacro = ((Depth * Width) > FlopMaxBits) || (Shallow && (Depth <= 32));
 
   if (Width % Slices != 0) begin : gen_bad_slices
     $fatal(1, "Width must be a multiple of Slices");

@@ -41,6 +41,12 @@ module oyx_regs
   localparam int unsigned CountW = 32;
   localparam logic [LevelW-1:0] FullLevel = LevelW'(QueueDepth);
 
+  // Descriptor window, copied two words per row
+  localparam int unsigned RowIndexW = DescWordW - 1;
+  localparam int unsigned RowsPerEntry = DescWords / 2;
+  localparam logic [RowIndexW-1:0] LastRow = RowIndexW'(RowsPerEntry - 1);
+  localparam logic [DescWordW-1:0] FirstHighWord = DescWordW'(16);
+
   // STATUS fields
   localparam int unsigned StatusBusyBit = 0;
   localparam int unsigned StatusSoftResetBit = 1;
@@ -73,7 +79,8 @@ module oyx_regs
   access_e write_kind;
   logic write_error;
   logic partial_write;
-  logic [2:0] window_row;
+  logic [DescWordW-1:0] window_word;
+  logic [RowIndexW-1:0] window_row;
   logic window_wait;
 
   // Access phase, decided in the setup phase
@@ -82,8 +89,8 @@ module oyx_regs
   logic [ApbDataW-1:0] prdata_q;
   logic pslverr_q;
   logic pready_q, pready_d;
-  logic [3:0] window_word_q;
-  logic [2:0] wait_row;
+  logic [DescWordW-1:0] window_word_q;
+  logic [RowIndexW-1:0] wait_row;
 
   // Control and status
   logic enable_q;
@@ -175,11 +182,17 @@ module oyx_regs
     read_data = '0;
     write_kind = ACC_NONE;
     write_error = 1'b0;
+    window_word = '0;
     window_row = '0;
 
     if (addr[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6]) begin
-      write_kind = (desc_level == FullLevel) ? ACC_NONE : ACC_WINDOW;
-      window_row = addr[5:3];
+      write_kind  = (desc_level == FullLevel) ? ACC_NONE : ACC_WINDOW;
+      window_word = DescWordW'(addr[5:2]);
+      window_row  = window_word[DescWordW-1:1];
+    end else if (addr[ApbAddrW-1:4] == RegDescHighBase[ApbAddrW-1:4]) begin
+      write_kind  = (desc_level == FullLevel) ? ACC_NONE : ACC_WINDOW;
+      window_word = FirstHighWord + DescWordW'(addr[3:2]);
+      window_row  = window_word[DescWordW-1:1];
     end else if (addr[ApbAddrW-1:5] == RegCmplBase[ApbAddrW-1:5]) begin
       read_data = cmpl_words[addr[4:2]];
     end else begin
@@ -215,7 +228,7 @@ module oyx_regs
             write_error = 1'b1;
           end else begin
             write_kind = ACC_PUSH;
-            window_row = '1;
+            window_row = LastRow;
           end
         end
         RegCmplPop: begin
@@ -232,7 +245,7 @@ module oyx_regs
 
   // Hold a window write or a push while the copy of the previous push still needs the window
   // rows it would change. A push needs the last row, so it waits for the whole copy.
-  assign wait_row = (access_kind_q == ACC_PUSH) ? '1 : window_word_q[3:1];
+  assign wait_row = (access_kind_q == ACC_PUSH) ? LastRow : window_word_q[DescWordW-1:1];
 
   always_comb begin
     window_wait = 1'b0;
@@ -267,7 +280,7 @@ module oyx_regs
         access_kind_q <= (apb_pwrite_i && !partial_write) ? write_kind : ACC_NONE;
         prdata_q <= apb_pwrite_i ? '0 : read_data;
         pslverr_q <= !mapped || partial_write || (apb_pwrite_i && write_error);
-        window_word_q <= addr[5:2];
+        window_word_q <= window_word;
         if (apb_pwrite_i && !partial_write && (write_kind == ACC_CTRL)) begin
           abort_q <= apb_pwdata_i[CtrlAbortBit];
           soft_reset_q <= apb_pwdata_i[CtrlSoftResetBit];
@@ -435,7 +448,8 @@ module oyx_regs
   assign push_write = apb_pwrite_i && !partial_write && (addr == RegDescPush);
   assign pop_write = apb_pwrite_i && !partial_write && (addr == RegCmplPop);
   assign window_write = apb_pwrite_i && !partial_write
-      && (addr[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6]);
+      && ((addr[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6])
+      || (addr[ApbAddrW-1:4] == RegDescHighBase[ApbAddrW-1:4]));
   assign push_kind = (access_kind_q == ACC_PUSH) || (access_kind_q == ACC_REFUSED);
   assign copy_kind = (access_kind_q == ACC_WINDOW) || (access_kind_q == ACC_PUSH);
 
@@ -502,9 +516,10 @@ module oyx_regs
 
   // Wait states, where safe_row is the copy row plus one while a copy runs
   `OYX_ASSERT(wait_only_for_window_a, waiting |-> copy_kind)
-  `OYX_ASSERT(wait_behind_copy_a, waiting |-> (safe_row != 4'd8) && (4'(wait_row) >= safe_row))
+  `OYX_ASSERT(wait_behind_copy_a,
+              waiting |-> (safe_row != 4'(RowsPerEntry)) && (4'(wait_row) >= safe_row))
   `OYX_ASSERT(wait_count_behind_copy_a, waiting |-> safe_row >= wait_count_q + 4'd2)
   `OYX_ASSERT(complete_after_copy_a, complete && copy_kind |-> 4'(wait_row) < safe_row)
-  `OYX_ASSERT(wait_bounded_a, wait_count_q <= 4'd6)
+  `OYX_ASSERT(wait_bounded_a, wait_count_q <= 4'(RowsPerEntry - 2))
 
 endmodule

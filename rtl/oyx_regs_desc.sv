@@ -5,26 +5,33 @@
 module oyx_regs_desc
   import oyx_pkg::*;
 (
-    input  logic                     clk_i,
-    input  logic                     rst_ni,
-    input  logic                     win_wr_i,
-    input  logic        [       3:0] win_word_i,
-    input  logic        [      31:0] win_data_i,
-    input  logic                     push_i,
-    input  logic                     flush_i,
-    input  logic                     enable_i,
-    output logic        [LevelW-1:0] level_o,
-    output logic        [       3:0] safe_row_o,
-    output logic                     desc_valid_o,
-    output desc_entry_t              desc_o,
-    input  logic                     desc_ready_i
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        win_wr_i,
+    input  logic        [DescWordW-1:0] win_word_i,
+    input  logic        [         31:0] win_data_i,
+    input  logic                        push_i,
+    input  logic                        flush_i,
+    input  logic                        enable_i,
+    output logic        [   LevelW-1:0] level_o,
+    output logic        [          3:0] safe_row_o,
+    output logic                        desc_valid_o,
+    output desc_entry_t                 desc_o,
+    input  logic                        desc_ready_i
 );
 
   localparam int unsigned RowW = 64;
   localparam int unsigned RowsPerEntry = DescWords * 32 / RowW;
   localparam int unsigned RowIndexW = $clog2(RowsPerEntry);
-  localparam int unsigned RamDepth = QueueDepth * RowsPerEntry;
   localparam logic [RowIndexW-1:0] LastRow = RowIndexW'(RowsPerEntry - 1);
+
+  // Rows 0 to 7 of every entry fill one 128 x 64 register file, and rows 8 and 9 sit in a
+  // 32 x 64 array of their own, because a 160-row array would take two 128 x 64 macros.
+  localparam int unsigned LowRows = 8;
+  localparam int unsigned HighRows = RowsPerEntry - LowRows;
+  localparam int unsigned LowRowW = $clog2(LowRows);
+  localparam int unsigned HighRowW = $clog2(HighRows);
+  localparam logic [RowIndexW-1:0] FirstHighRow = RowIndexW'(LowRows);
 
   typedef enum logic [1:0] {
     STAGE_EMPTY,
@@ -50,13 +57,17 @@ module oyx_regs_desc
   // Staging register
   stage_e stage_q, stage_d;
   logic [RowIndexW-1:0] fetch_row_q;
-  logic [RowIndexW-1:0] capture_row;
   logic [RowsPerEntry-1:0][RowW-1:0] stage_rows_q;
   logic stage_flushed_q, stage_flushed_d;
 
   logic fetch;
   logic ram_read;
   logic pop;
+  logic [RowIndexW-1:0] read_row_q;
+  logic copy_high;
+  logic fetch_high;
+  logic [RowW-1:0] low_rdata;
+  logic [RowW-1:0] high_rdata;
   logic [RowW-1:0] ram_rdata;
 
   // Copy one row per cycle, starting in the cycle after the push
@@ -84,7 +95,7 @@ module oyx_regs_desc
 
   always_ff @(posedge clk_i) begin
     if (win_wr_i) begin
-      window_q[win_word_i[3:1]][win_word_i[0]*32+:32] <= win_data_i;
+      window_q[win_word_i[DescWordW-1:1]][win_word_i[0]*32+:32] <= win_data_i;
     end
   end
 
@@ -94,19 +105,38 @@ module oyx_regs_desc
       && (!copy_busy_q || (level_q != LevelW'(1)) || (copy_row_q != '0));
   assign ram_read = fetch || (stage_q == STAGE_READ);
 
+  // Split rows between the two arrays
+  assign copy_high = copy_row_q >= FirstHighRow;
+  assign fetch_high = fetch_row_q >= FirstHighRow;
+
   oyx_ram_1r1w #(
-      .Depth (RamDepth),
-      .Width (RowW),
-      .Slices(1)
-  ) u_ram (
+      .Depth(QueueDepth * LowRows),
+      .Width(RowW)
+  ) u_ram_low (
       .clk_i  (clk_i),
-      .we_i   (copy_busy_q),
-      .waddr_i({copy_entry_q, copy_row_q}),
+      .we_i   (copy_busy_q && !copy_high),
+      .waddr_i({copy_entry_q, LowRowW'(copy_row_q)}),
       .wdata_i(window_q[copy_row_q]),
-      .re_i   (ram_read),
-      .raddr_i({head_q, fetch_row_q}),
-      .rdata_o(ram_rdata)
+      .re_i   (ram_read && !fetch_high),
+      .raddr_i({head_q, LowRowW'(fetch_row_q)}),
+      .rdata_o(low_rdata)
   );
+
+  oyx_ram_1r1w #(
+      .Depth  (QueueDepth * HighRows),
+      .Width  (RowW),
+      .Shallow(1'b1)
+  ) u_ram_high (
+      .clk_i  (clk_i),
+      .we_i   (copy_busy_q && copy_high),
+      .waddr_i({copy_entry_q, HighRowW'(copy_row_q - FirstHighRow)}),
+      .wdata_i(window_q[copy_row_q]),
+      .re_i   (ram_read && fetch_high),
+      .raddr_i({head_q, HighRowW'(fetch_row_q - FirstHighRow)}),
+      .rdata_o(high_rdata)
+  );
+
+  assign ram_rdata = (read_row_q >= FirstHighRow) ? high_rdata : low_rdata;
 
   // Offer the staged head. Clearing ENABLE withdraws an offer that is still waiting, so that no
   // descriptor leaves the queue while ENABLE is clear.
@@ -127,7 +157,7 @@ module oyx_regs_desc
     end
   end
 
-  // Stage the head entry, reading rows 0 to 7 and capturing each one a cycle later
+  // Stage the head entry, reading rows 0 to 9 and capturing each one a cycle later
   always_comb begin
     stage_d = stage_q;
     stage_flushed_d = stage_flushed_q;
@@ -170,6 +200,7 @@ module oyx_regs_desc
       flushed_q <= '0;
       stage_q <= STAGE_EMPTY;
       fetch_row_q <= '0;
+      read_row_q <= '0;
       stage_flushed_q <= 1'b0;
     end else begin
       head_q <= head_q + QueueW'(pop);
@@ -178,17 +209,16 @@ module oyx_regs_desc
       flushed_q <= flushed_d;
       stage_q <= stage_d;
       if (ram_read) begin
-        fetch_row_q <= fetch_row_q + 1'b1;
+        fetch_row_q <= (fetch_row_q == LastRow) ? '0 : fetch_row_q + 1'b1;
+        read_row_q  <= fetch_row_q;
       end
       stage_flushed_q <= stage_flushed_d;
     end
   end
 
-  assign capture_row = fetch_row_q - 1'b1;
-
   always_ff @(posedge clk_i) begin
     if ((stage_q == STAGE_READ) || (stage_q == STAGE_LAST)) begin
-      stage_rows_q[capture_row] <= ram_rdata;
+      stage_rows_q[read_row_q] <= ram_rdata;
     end
   end
 
@@ -206,7 +236,7 @@ module oyx_regs_desc
   // Copy invariants
   `OYX_ASSERT_NEVER(push_during_copy_a, push_i && copy_busy_q && (copy_row_q != LastRow))
   `OYX_ASSERT_NEVER(window_row_overtakes_copy_a,
-                    win_wr_i && copy_busy_q && (win_word_i[3:1] > copy_row_q))
+                    win_wr_i && copy_busy_q && (win_word_i[DescWordW-1:1] > copy_row_q))
   `OYX_ASSERT(copy_entry_is_newest_a,
               copy_busy_q |-> (level_q != '0) && (copy_entry_q == QueueW'(tail_q - 1'b1)))
   `OYX_ASSERT_NEVER(

@@ -3,9 +3,10 @@
 // The read data is left undriven, so the proof treats it as a free input in every cycle. No
 // property depends on stored words, and the macro models would only add state.
 module oyx_ram_1r1w #(
-    parameter int unsigned Depth  = 64,
-    parameter int unsigned Width  = 64,
-    parameter int unsigned Slices = 1
+    parameter int unsigned Depth   = 64,
+    parameter int unsigned Width   = 64,
+    parameter int unsigned Slices  = 1,
+    parameter bit          Shallow = 1'b0
 ) (
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic                     clk_i,
