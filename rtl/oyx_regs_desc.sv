@@ -84,7 +84,7 @@ module oyx_regs_desc
         copy_row_q   <= '0;
         copy_entry_q <= tail_q;
       end else if (copy_busy_q) begin
-        copy_row_q <= copy_row_q + 1'b1;
+        copy_row_q <= (copy_row_q == LastRow) ? '0 : copy_row_q + 1'b1;
       end
     end
   end
@@ -230,10 +230,16 @@ module oyx_regs_desc
   `OYX_ASSERT(pointers_match_level_a, QueueW'(tail_q - head_q) == level_q[QueueW-1:0])
   `OYX_ASSERT(stage_needs_entry_a, (stage_q == STAGE_EMPTY) || (level_q != '0))
   `OYX_ASSERT(fetch_row_idle_a, (stage_q == STAGE_READ) || (fetch_row_q == '0))
+  `OYX_ASSERT(fetch_row_in_range_a, fetch_row_q <= LastRow)
+  `OYX_ASSERT(capture_follows_read_a,
+              (stage_q == STAGE_READ) |-> (RowIndexW'(read_row_q + 1'b1) == fetch_row_q))
+  `OYX_ASSERT(capture_last_row_a, (stage_q == STAGE_LAST) |-> (read_row_q == LastRow))
   `OYX_ASSERT(desc_stable_a, desc_valid_o && !desc_ready_i |=> $stable(desc_o.words))
   `OYX_ASSERT(desc_offer_kept_a, desc_valid_o && !desc_ready_i |=> desc_valid_o || !enable_i)
 
   // Copy invariants
+  `OYX_ASSERT(copy_row_in_range_a, copy_row_q <= LastRow)
+  `OYX_ASSERT(copy_row_idle_a, copy_busy_q || (copy_row_q == '0))
   `OYX_ASSERT_NEVER(push_during_copy_a, push_i && copy_busy_q && (copy_row_q != LastRow))
   `OYX_ASSERT_NEVER(window_row_overtakes_copy_a,
                     win_wr_i && copy_busy_q && (win_word_i[DescWordW-1:1] > copy_row_q))

@@ -15,8 +15,11 @@
 #define OYX_REG_PERF_QR_BUSY 0x024u
 #define OYX_REG_PERF_EQ_BUSY 0x028u
 #define OYX_REG_DESC_BASE 0x040u
-#define OYX_REG_DESC(word) (OYX_REG_DESC_BASE + 4u * (word))
 #define OYX_REG_DESC_PUSH 0x080u
+#define OYX_REG_DESC_HIGH_BASE 0x090u
+#define OYX_REG_DESC(word)                                   \
+  ((word) < 16u ? OYX_REG_DESC_BASE + 4u * (word)            \
+                : OYX_REG_DESC_HIGH_BASE + 4u * ((word) - 16u))
 #define OYX_REG_CMPL_BASE 0x0C0u
 #define OYX_REG_CMPL(word) (OYX_REG_CMPL_BASE + 4u * (word))
 #define OYX_REG_CMPL_POP 0x0E0u
@@ -60,7 +63,7 @@
 /* Queue sizes */
 #define OYX_QUEUE_DEPTH 16u
 #define OYX_MAX_JOBS_ACTIVE 4u
-#define OYX_DESC_WORDS 16u
+#define OYX_DESC_WORDS 20u
 #define OYX_CMPL_WORDS 8u
 
 /* Descriptor word 0 */
@@ -79,6 +82,7 @@
 #define OYX_DESC_S_MASK 0x0000F000u
 #define OYX_DESC_TWO_OCC (1u << 16)
 #define OYX_DESC_IRC (1u << 17)
+#define OYX_DESC_INTERP (1u << 18)
 #define OYX_DESC_SPLIT_SHIFT 20u
 #define OYX_DESC_SPLIT_MASK 0x00F00000u
 
@@ -105,6 +109,21 @@
 #define OYX_DESC_WORD_LLR_PRB_STRIDE 13u
 #define OYX_DESC_WORD_SINR_BASE 14u
 #define OYX_DESC_WORD_SINR_PRB_STRIDE 15u
+#define OYX_DESC_WORD_WEIGHT0 16u
+#define OYX_DESC_WORD_WEIGHT1 17u
+#define OYX_DESC_WORD_WEIGHT2 18u
+#define OYX_DESC_WORD_WEIGHT3 19u
+
+/* Descriptor words 16 to 19, WEIGHT[s] of data symbol s in units of 1/128 */
+#define OYX_DESC_WEIGHT_COUNT 14u
+#define OYX_DESC_WEIGHT_MAX 128u
+#define OYX_DESC_WEIGHT_WORD(s) (OYX_DESC_WORD_WEIGHT0 + (s) / 4u)
+#define OYX_DESC_WEIGHT_SHIFT(s) (8u * ((s) % 4u))
+#define OYX_DESC_WEIGHT_MASK(s) (0xFFu << OYX_DESC_WEIGHT_SHIFT(s))
+#define OYX_DESC_WEIGHT_GET(s, value) \
+  (((value) & OYX_DESC_WEIGHT_MASK(s)) >> OYX_DESC_WEIGHT_SHIFT(s))
+#define OYX_DESC_WEIGHT_SET(s, weight) \
+  (((weight) << OYX_DESC_WEIGHT_SHIFT(s)) & OYX_DESC_WEIGHT_MASK(s))
 
 /* Descriptor limits */
 #define OYX_MAX_M 8u

@@ -21,6 +21,9 @@ module oyx_regs_fv
 );
 
   localparam int unsigned CountW = 6;
+  localparam int unsigned RowsPerEntry = DescWords / 2;
+  localparam logic [3:0] LastRow = 4'(RowsPerEntry - 1);
+  localparam logic [3:0] MaxWaits = 4'(RowsPerEntry - 2);
   localparam logic [ApbAddrW-1:0] WordMask = ~ApbAddrW'(3);
 
   // Encodings private to oyx_regs and oyx_regs_desc, which a hierarchical name cannot reach
@@ -81,7 +84,10 @@ module oyx_regs_fv
   logic take;
   logic push_write;
   logic pop_write;
+  logic low_window;
+  logic high_window;
   logic window_write;
+  logic [DescWordW-1:0] window_word;
   logic push_ok;
   logic pop_ok;
 
@@ -92,7 +98,10 @@ module oyx_regs_fv
   assign take = desc_valid && desc_ready_i;
   assign push_write = pwrite_i && full_strobe && ((paddr_i & WordMask) == RegDescPush);
   assign pop_write = pwrite_i && full_strobe && ((paddr_i & WordMask) == RegCmplPop);
-  assign window_write = pwrite_i && full_strobe && (paddr_i[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6]);
+  assign low_window = paddr_i[ApbAddrW-1:6] == RegDescBase[ApbAddrW-1:6];
+  assign high_window = paddr_i[ApbAddrW-1:4] == RegDescHighBase[ApbAddrW-1:4];
+  assign window_write = pwrite_i && full_strobe && (low_window || high_window);
+  assign window_word = low_window ? DescWordW'(paddr_i[5:2]) : DescWordW'(16 + paddr_i[3:2]);
   assign push_ok = access && pready && push_write && !pslverr;
   assign pop_ok = access && pready && pop_write && !pslverr;
 
@@ -187,7 +196,7 @@ module oyx_regs_fv
         if (dut.pslverr_q) assert (cmpl_level == '0);
       end
       if (push_kind) assert (push_write);
-      if (access_kind == AccWindow) assert (window_write);
+      if (access_kind == AccWindow) assert (window_write && (dut.window_word_q == window_word));
       if (copy_kind) assert (!dut.pslverr_q);
       if (access_kind == AccPop) assert (pop_write);
       if (access_kind == AccPush) begin
@@ -202,7 +211,7 @@ module oyx_regs_fv
     end
   end
 
-  // Wait states: only a window write or a push waits, behind the copy, and for at most 6 cycles
+  // Wait states: only a window write or a push waits, behind the copy, and for at most 8 cycles
   always_comb begin
     if (rst_ni && !first_q) begin
       if (waiting) begin
@@ -211,9 +220,14 @@ module oyx_regs_fv
         assert (copy_row >= wait_count_q + 4'd1);
       end
       if (access && pready && copy_kind && copy_busy) assert (window_row <= copy_row);
-      assert (wait_count_q <= 4'd6);
-      if (dut.u_desc.push_i) assert (!copy_busy || (copy_row == 4'd7));
-      if (dut.u_desc.win_wr_i && copy_busy) assert (4'(dut.u_desc.win_word_i[3:1]) <= copy_row);
+      assert (wait_count_q <= MaxWaits);
+      assert (copy_row <= LastRow);
+      if (!copy_busy) assert (copy_row == '0);
+      assert (4'(dut.u_desc.fetch_row_q) <= LastRow);
+      if (dut.u_desc.push_i) assert (!copy_busy || (copy_row == LastRow));
+      if (dut.u_desc.win_wr_i && copy_busy) begin
+        assert (4'(dut.u_desc.win_word_i[DescWordW-1:1]) <= copy_row);
+      end
     end
   end
 
@@ -240,15 +254,16 @@ module oyx_regs_fv
     end
   end
 
-  // Reach entries in all three places, a refused push, a soft reset that completes, and a push
-  // that waits for the whole copy of the previous one. A full reservation takes 16 pushes, at
-  // least 8 cycles apart, which is beyond the cover depth.
+  // Reach entries in all three places, a refused push, a soft reset that completes, a write of
+  // the last window word, and a push that waits for the whole copy of the previous one. A full
+  // reservation takes 16 pushes, at least 10 cycles apart, which is beyond the cover depth.
   always_comb begin
     if (rst_ni && !first_q) begin
       cover ((posted_q != '0) && (with_job_q != '0) && (queued_q != '0));
       cover (access && pready && push_write && pslverr);
       cover (clear);
-      cover (push_ok && (wait_count_q == 4'd6));
+      cover (push_ok && (wait_count_q == MaxWaits));
+      cover (dut.u_desc.win_wr_i && (dut.u_desc.win_word_i == DescWordW'(DescWords - 1)));
     end
   end
 
