@@ -478,9 +478,9 @@ and a window write ignored because the queue is full never wait.
      - WEIGHT[s], in word 16 + s / 4, for s from 0 to 13
      - 0 to 128 for s below S with INTERP, ignored otherwise
 
-Bits not listed are reserved and ignored, bits 31:16 of word 19 among them. A descriptor that breaks any rule
-in the table is invalid. Every alignment rule is checked, including
-H_OCC_STRIDE with one occasion. An invalid descriptor touches no memory and
+Bits not listed are reserved and ignored, bits 31:16 of word 19 among them.
+A descriptor that breaks any rule in the table is invalid. Every alignment
+rule is checked, including H_OCC_STRIDE with one occasion. An invalid descriptor touches no memory and
 completes, in order, with status INVALID_DESCRIPTOR. Address arithmetic wraps
 modulo 2^32.
 

@@ -370,16 +370,17 @@ Registers and job control
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 oyx_regs answers every APB access in its access phase from flops, and
-decodes reads in the setup cycle. The descriptor window is 512 flops. The
-queue is one fakeregfile_128x64 that holds each of the 16 entries as eight
-64-bit rows, and a push copies the window into it one row per cycle over the
-next eight cycles, so the window keeps its contents. A window write or a push
+decodes reads in the setup cycle. The descriptor window is 640 flops. The
+queue holds each of the 16 entries as ten 64-bit rows, rows 0 to 7 in one
+fakeregfile_128x64 and rows 8 and 9 (DESC16 to DESC19) in a 32 x 64 array of
+their own. A push copies the window into the queue one row per cycle over the
+next ten cycles, so the window keeps its contents. A window write or a push
 that would overtake the copy is held with apb_pready_o low, and the decision
 is registered one cycle ahead from the row the copy has reached. The head
-descriptor is read row by row into a 512-flop staging register, at least one
+descriptor is read row by row into a 640-flop staging register, at least one
 row behind a copy in progress, and is offered to oyx_job once all rows are
 in, in every cycle in which ENABLE is set or the entry is flushed. A
-descriptor pushed into an empty queue is offered in the eleventh cycle after
+descriptor pushed into an empty queue is offered in the thirteenth cycle after
 the access phase of its push. Completion records are kept in a
 16-entry queue of flops. One counter of entries in use, incremented by an
 accepted push and decremented by a pop, decides whether a push is accepted.
@@ -934,7 +935,8 @@ RAMs
 ----
 
 Every array over 4,096 bits sits in a register file macro behind
-oyx_ram_1r1w, and smaller arrays are flops. The wrapper's simulation models
+oyx_ram_1r1w, and smaller arrays are flops unless their user asks for
+fakeregfile_32x46. The wrapper's simulation models
 of the macros are in rtl/macros.
 
 .. list-table::
@@ -944,8 +946,8 @@ of the macros are in rtl/macros.
      - Array
      - Macros
    * - Descriptor queue (oyx_regs)
-     - 128 x 64
-     - 1 fakeregfile_128x64
+     - 128 x 64 and 32 x 64
+     - 1 fakeregfile_128x64 and 2 fakeregfile_32x46
    * - H and noise staging (oyx_aug)
      - 36 x 256
      - 4 fakeregfile_64x64
@@ -966,11 +968,15 @@ of the macros are in rtl/macros.
      - 4 fakeregfile_64x64
 
 A user can ask the wrapper for fakeregfile_32x46 (parameter Shallow) when
-its array has at most 32 words. oyx_fbuf does, because its 16 words would
-fill a quarter of a 64-word macro. The filter banks hold 8,192 bits, and the
-twelve 32 x 46 macros place 17,664 bits on 1,226 um2, against 32,768 bits
-on 1,873 um2 for eight fakeregfile_64x64 (macro outlines from the LEF
-files).
+its array has at most 32 words, and gets the macros at any array size.
+oyx_fbuf does, because its 16 words would fill a quarter of a 64-word macro.
+The filter banks hold 8,192 bits, and the twelve 32 x 46 macros place 17,664
+bits on 1,226 um2, against 32,768 bits on 1,873 um2 for eight
+fakeregfile_64x64 (macro outlines from the LEF files). The descriptor queue
+asks for them for rows 8 and 9 of its entries (2,048 bits), where two 32 x 46
+macros take 204 um2. A second fakeregfile_128x64, which a 160-row array would
+need, takes 281 um2, and the same array in flops came to 1,288 um2 of cells
+in a Yosys mapping to the ASAP7 library.
 
 make elab reports the macro count of the whole design (16 fakeregfile_64x64,
 12 fakeregfile_32x46 and 5 fakeregfile_128x64).
