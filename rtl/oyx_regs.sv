@@ -506,6 +506,9 @@ module oyx_regs
   `OYX_ASSERT(push_kind_at_push_a, push_kind |-> push_write)
   `OYX_ASSERT(pop_kind_at_pop_a, (access_kind_q == ACC_POP) |-> pop_write)
   `OYX_ASSERT(window_kind_at_window_a, (access_kind_q == ACC_WINDOW) |-> window_write)
+  `OYX_ASSERT(window_word_follows_addr_a,
+              (access_kind_q == ACC_WINDOW) |-> (window_word_q == window_word))
+  `OYX_ASSERT(window_word_in_range_a, window_word_q < DescWordW'(DescWords))
   `OYX_ASSERT(copy_kind_accepted_a, copy_kind |-> !pslverr_q)
   `OYX_ASSERT(push_kind_allowed_a,
               (access_kind_q == ACC_PUSH) |-> (entries_q != FullLevel) && !soft_reset_active_q)
