@@ -32,9 +32,8 @@ Env::Env(const EnvOptions& options)
       written_([](uint32_t) { return static_cast<uint8_t>(0); }) {
   dut_ = make_dut(options.dut);
   apb.wait_bound = [](bool write, uint16_t addr) {
-    const uint16_t word = addr & 0xFFC;
-    const bool window = word >= kRegDescBase && word < kRegDescBase + 4 * kDescWords;
-    return write && (window || word == kRegDescPush) ? kPushCopyWaits : 0;
+    const bool window = desc_word(addr) >= 0;
+    return write && (window || (addr & 0xFFC) == kRegDescPush) ? kPushCopyWaits : 0;
   };
   strict_levels = options.strict_levels;
   next_tag_ = static_cast<uint16_t>(rng.below(0x10000));
@@ -252,7 +251,7 @@ bool Env::push(int index, bool expect_accept, bool write_window) {
     std::swap(order[word], order[rng.below(word + 1)]);
   }
   for (int word = 0; write_window && word < kDescWords; ++word) {
-    write(static_cast<uint16_t>(kRegDescBase + 4 * order[word]), job.words[order[word]]);
+    write(desc_reg(order[word]), job.words[order[word]]);
   }
   bool refused = false;
   write(kRegDescPush, rng.u32(), &refused);

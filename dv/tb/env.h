@@ -39,6 +39,27 @@ constexpr uint16_t kRegDescPush = OYX_REG_DESC_PUSH;
 constexpr uint16_t kRegCmplBase = OYX_REG_CMPL_BASE;
 constexpr uint16_t kRegCmplPop = OYX_REG_CMPL_POP;
 
+// Words 16 to 19 of the window sit above DESC_PUSH
+constexpr uint16_t kRegDescHighBase = 0x090;
+constexpr int kDescLowWords = 16;
+
+inline uint16_t desc_reg(int word) {
+  return static_cast<uint16_t>(word < kDescLowWords ? kRegDescBase + 4 * word
+                                                    : kRegDescHighBase + 4 * (word - kDescLowWords));
+}
+
+// Window word at an APB offset, or -1
+inline int desc_word(uint16_t addr) {
+  const int offset = addr & 0xFFC;
+  if (offset >= kRegDescBase && offset < kRegDescBase + 4 * kDescLowWords) {
+    return (offset - kRegDescBase) / 4;
+  }
+  if (offset >= kRegDescHighBase && offset < kRegDescHighBase + 4 * (kDescWords - kDescLowWords)) {
+    return kDescLowWords + (offset - kRegDescHighBase) / 4;
+  }
+  return -1;
+}
+
 constexpr uint32_t kIdValue = OYX_ID_VALUE;
 constexpr uint32_t kVersionValue = OYX_VERSION_VALUE;
 
@@ -56,7 +77,7 @@ constexpr uint32_t kIrqSoftResetDone = OYX_IRQ_SOFT_RESET_DONE;
 constexpr int kQueueEntries = OYX_QUEUE_DEPTH;
 
 // Most wait states of a window write or push while a push copies the window
-constexpr int kPushCopyWaits = 6;
+constexpr int kPushCopyWaits = 8;
 constexpr int kMaxJobsActive = OYX_MAX_JOBS_ACTIVE;
 
 inline int status_busy(uint32_t status) { return status & OYX_STATUS_BUSY; }

@@ -18,8 +18,20 @@ namespace {
 
 constexpr int kMaxBurstBeats = 16;
 constexpr int kQueueEntriesForModel = 16;
-constexpr int kCopyCycles = 8;
+constexpr int kCopyCycles = kDescWords / 2;
 constexpr uint32_t kBeatMask = ~static_cast<uint32_t>(kBeatBytes - 1);
+
+// Window word at an APB offset, or -1; words 16 to 19 sit above DESC_PUSH
+int window_word(uint16_t addr) {
+  const int offset = addr & 0xFFC;
+  if (offset >= 0x040 && offset <= 0x07C) {
+    return (offset - 0x040) / 4;
+  }
+  if (offset >= 0x090 && offset <= 0x09C) {
+    return 16 + (offset - 0x090) / 4;
+  }
+  return -1;
+}
 
 struct Burst {
   uint8_t id = 0;
@@ -253,7 +265,7 @@ uint32_t ModelDut::reg_read(uint16_t addr) const {
 bool ModelDut::apb_error(uint16_t addr, bool write, uint8_t strb) const {
   const uint16_t word = addr & 0xFFC;
   const bool mapped = (word <= 0x028 && word != 0x01C) || (word >= 0x040 && word <= 0x080) ||
-                      (word >= 0x0C0 && word <= 0x0E0);
+                      window_word(addr) >= 0 || (word >= 0x0C0 && word <= 0x0E0);
   if (!mapped || (write && (strb & 0xF) != 0xF)) {
     return true;
   }
@@ -267,14 +279,15 @@ bool ModelDut::apb_error(uint16_t addr, bool write, uint8_t strb) const {
 }
 
 // A window write waits for the copy of its word and a push for the whole copy. The copy
-// takes two words in each of the 8 cycles after the push.
+// takes two words in each of the 10 cycles after the push.
 bool ModelDut::apb_wait(uint16_t addr, bool write, uint8_t strb) const {
   const uint16_t word = addr & 0xFFC;
   if (!write || apb_error(addr, write, strb)) {
     return false;
   }
-  if (word >= 0x040 && word <= 0x07C) {
-    return queue_.size() < kQueueEntriesForModel && copy_age_ < (word - 0x040) / 8;
+  const int desc = window_word(addr);
+  if (desc >= 0) {
+    return queue_.size() < kQueueEntriesForModel && copy_age_ < desc / 2;
   }
   return word == 0x080 && copy_age_ < kCopyCycles - 1;
 }
@@ -310,9 +323,9 @@ void ModelDut::apb_write(uint16_t addr, uint32_t data) {
     irq_status_ &= ~data;
   } else if (word == 0x014) {
     irq_enable_ = data & 0xF;
-  } else if (word >= 0x040 && word <= 0x07C) {
+  } else if (window_word(addr) >= 0) {
     if (queue_.size() < kQueueEntriesForModel) {
-      window_[(word - 0x040) / 4] = data;
+      window_[window_word(addr)] = data;
     }
   } else if (word == 0x080) {
     std::array<uint32_t, kDescWords> entry;

@@ -43,7 +43,7 @@ int add_placed(Env& env, JobSpec spec) {
 
 void write_window(Env& env, int job) {
   for (int word = 0; word < kDescWords; ++word) {
-    env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.jobs[job].words[word]);
+    env.write(desc_reg(word), env.jobs[job].words[word]);
   }
 }
 

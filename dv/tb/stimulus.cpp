@@ -160,6 +160,24 @@ Complex draw_point(Rng& rng, int qm, uint8_t* bits) {
   return qam_scale(qm) * Complex(pam_level(in_phase, qm / 2), pam_level(quadrature, qm / 2));
 }
 
+// Channel seen by a data symbol: the nearer occasion, or the weighted mix with INTERP
+CMat symbol_channel(const JobSpec& spec, const std::vector<CMat>& channels, int sym) {
+  if (!spec.two_occ) {
+    return channels[0];
+  }
+  if (!spec.interp) {
+    return channels[sym >= spec.split ? 1 : 0];
+  }
+  const double share = std::min(1.0, std::max(0.0, spec.weight[sym] / 128.0));
+  CMat mixed = channels[0];
+  for (size_t row = 0; row < mixed.size(); ++row) {
+    for (size_t col = 0; col < mixed[row].size(); ++col) {
+      mixed[row][col] += share * (channels[1][row][col] - channels[0][row][col]);
+    }
+  }
+  return mixed;
+}
+
 int32_t sat32(double value) {
   const double rounded = std::floor(value + 0.5);
   return static_cast<int32_t>(std::max(-2147483648.0, std::min(2147483647.0, rounded)));
@@ -352,7 +370,7 @@ JobTruth estimate_irc(Memory& memory, const JobSpec& spec, Rng& rng) {
 
     // Data symbols with interference and noise
     for (int sym = 0; sym < spec.s; ++sym) {
-      const CMat& hs = channels[(spec.two_occ && sym >= spec.split) ? 1 : 0];
+      const CMat hs = symbol_channel(spec, channels, sym);
       const uint32_t iq_addr =
           spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
       for (int re = 0; re < kRePerPrb; ++re) {
@@ -397,8 +415,15 @@ std::string JobSpec::describe() const {
                                       "rank-one",    "indefinite", "negative-diagonal",
                                       "non-positive", "identity",   "mixed"};
   const std::string kind = irc ? fmt(" IRC %s", kinds[static_cast<int>(covariance)]) : "";
-  return fmt("tag %u %dx%d qm %d S %d occ %d split %d prb %d+%d%s", tag, m, n, qm, s,
-             two_occ ? 2 : 1, split, prb_start, prb_count, kind.c_str());
+  std::string mix;
+  if (interp) {
+    mix = " INTERP";
+    for (int sym = 0; sym < s && sym < kMaxSymbols; ++sym) {
+      mix += fmt("%c%d", sym == 0 ? ' ' : ',', weight[sym]);
+    }
+  }
+  return fmt("tag %u %dx%d qm %d S %d occ %d split %d prb %d+%d%s%s", tag, m, n, qm, s,
+             two_occ ? 2 : 1, split, prb_start, prb_count, kind.c_str(), mix.c_str());
 }
 
 int iq_pitch(int m) {
@@ -422,7 +447,8 @@ void encode(const JobSpec& spec, uint32_t words[kDescWords]) {
   words[1] = (static_cast<uint32_t>(spec.m) & 0xF) | ((static_cast<uint32_t>(spec.n) & 0xF) << 4) |
              ((static_cast<uint32_t>(spec.qm) & 0xF) << 8) |
              ((static_cast<uint32_t>(spec.s) & 0xF) << 12) | (spec.two_occ ? 1u << 16 : 0u) |
-             (spec.irc ? 1u << 17 : 0u) | ((static_cast<uint32_t>(spec.split) & 0xF) << 20);
+             (spec.irc ? 1u << 17 : 0u) | (spec.interp ? 1u << 18 : 0u) |
+             ((static_cast<uint32_t>(spec.split) & 0xF) << 20);
   words[2] = (static_cast<uint32_t>(spec.prb_start) & 0x1FF) |
              ((static_cast<uint32_t>(spec.prb_count) & 0x1FF) << 16);
   words[3] = spec.h_base;
@@ -438,6 +464,12 @@ void encode(const JobSpec& spec, uint32_t words[kDescWords]) {
   words[13] = spec.llr_prb_stride;
   words[14] = spec.sinr_base;
   words[15] = spec.sinr_prb_stride;
+  for (int word = 16; word < kDescWords; ++word) {
+    words[word] = 0;
+  }
+  for (int sym = 0; sym < kMaxSymbols; ++sym) {
+    words[16 + sym / 4] |= (static_cast<uint32_t>(spec.weight[sym]) & 0xFF) << (8 * (sym % 4));
+  }
   for (int word = 0; word < kDescWords; ++word) {
     words[word] |= spec.word_or[word];
   }
@@ -456,6 +488,7 @@ JobSpec decode_words(const uint32_t words[kDescWords]) {
   spec.s = static_cast<int>((words[1] >> 12) & 0xF);
   spec.two_occ = ((words[1] >> 16) & 1) != 0;
   spec.irc = ((words[1] >> 17) & 1) != 0;
+  spec.interp = ((words[1] >> 18) & 1) != 0;
   spec.split = static_cast<int>((words[1] >> 20) & 0xF);
   spec.prb_start = static_cast<int>(words[2] & 0x1FF);
   spec.prb_count = static_cast<int>((words[2] >> 16) & 0x1FF);
@@ -472,6 +505,9 @@ JobSpec decode_words(const uint32_t words[kDescWords]) {
   spec.llr_prb_stride = words[13];
   spec.sinr_base = words[14];
   spec.sinr_prb_stride = words[15];
+  for (int sym = 0; sym < kMaxSymbols; ++sym) {
+    spec.weight[sym] = static_cast<int>((words[16 + sym / 4] >> (8 * (sym % 4))) & 0xFF);
+  }
   return spec;
 }
 
@@ -667,7 +703,7 @@ JobTruth estimate(Memory& memory, const JobSpec& spec, Rng& rng) {
 
     // Data symbols
     for (int sym = 0; sym < spec.s; ++sym) {
-      const CMat& hs = channels[(spec.two_occ && sym >= spec.split) ? 1 : 0];
+      const CMat hs = symbol_channel(spec, channels, sym);
       const uint32_t iq_addr =
           spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
       for (int re = 0; re < kRePerPrb; ++re) {

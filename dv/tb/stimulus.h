@@ -14,7 +14,8 @@ namespace tb {
 
 constexpr int kNumPrb = 273;
 constexpr int kRePerPrb = 12;
-constexpr int kDescWords = 16;
+constexpr int kDescWords = 20;
+constexpr int kMaxSymbols = 14;
 
 enum class Channel {
   kRayleigh,
@@ -47,6 +48,10 @@ struct JobSpec {
   int s = 14;
   bool two_occ = false;
   int split = 0;
+
+  // Filter interpolation; weight[s] is the share of occasion 1 in 1/128
+  bool interp = false;
+  int weight[kMaxSymbols] = {};
   int prb_start = 0;
   int prb_count = 1;
 

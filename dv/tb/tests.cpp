@@ -32,7 +32,7 @@ void expect_irq(Env& env, int level, int cycles, const std::string& what) {
 }
 
 bool mapped(uint16_t word) {
-  return (word <= 0x028 && word != 0x01C) || (word >= 0x040 && word <= 0x080) ||
+  return (word <= 0x028 && word != 0x01C) || desc_word(word) >= 0 || word == kRegDescPush ||
          (word >= 0x0C0 && word <= 0x0E0);
 }
 
@@ -95,7 +95,7 @@ TB_TEST(reg_reset_values, 20000) {
 
   env.log.info("reading write-only locations");
   for (int word = 0; word < kDescWords; ++word) {
-    env.expect_reg(static_cast<uint16_t>(kRegDescBase + 4 * word), 0, fmt("DESC%d read", word));
+    env.expect_reg(desc_reg(word), 0, fmt("DESC%d read", word));
   }
   env.expect_reg(kRegDescPush, 0, "DESC_PUSH read");
   env.expect_reg(kRegCmplPop, 0, "CMPL_POP read");
@@ -202,7 +202,7 @@ TB_TEST(reg_overflow, 2000000) {
 
   env.log.info("writing the window while full, then pushing");
   for (int word = 0; word < kDescWords; ++word) {
-    env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.rng.u32());
+    env.write(desc_reg(word), env.rng.u32());
   }
   bool slverr = false;
   env.write(kRegDescPush, 0, &slverr);
@@ -254,7 +254,7 @@ TB_TEST(reg_window_keep, 2000000) {
     env.push(last);
   }
   for (int word = 0; word < kDescWords; ++word) {
-    env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.rng.u32());
+    env.write(desc_reg(word), env.rng.u32());
   }
   env.write(kRegCtrl, kCtrlEnable);
   env.wait_level(1, kJobTimeout, "first of 16 jobs");
@@ -465,9 +465,9 @@ TB_TEST(reg_partial_strobe, 2000000) {
 
   // A refused write gets no wait states, even while the push is copied
   bool slverr = false;
-  env.write(static_cast<uint16_t>(kRegDescBase + 4 * (kDescWords - 1)), 0, &slverr, 0x7);
+  env.write(desc_reg(kDescWords - 1), 0, &slverr, 0x7);
   if (!slverr || env.apb.waited() != 0) {
-    env.log.error(fmt("DESC15 write with strobes 0x7 right after a push: PSLVERR %d, %d wait "
+    env.log.error(fmt("DESC19 write with strobes 0x7 right after a push: PSLVERR %d, %d wait "
                       "states, expected PSLVERR and none",
                       slverr ? 1 : 0, env.apb.waited()));
   }
@@ -489,8 +489,7 @@ TB_TEST(reg_partial_strobe, 2000000) {
       }
     };
     const int word = static_cast<int>(env.rng.below(kDescWords));
-    refused(static_cast<uint16_t>(kRegDescBase + 4 * word), ~env.jobs[held].words[word],
-            "window write");
+    refused(desc_reg(word), ~env.jobs[held].words[word], "window write");
     refused(kRegCtrl, kCtrlEnable | kCtrlFlush | kCtrlSoftReset | kCtrlPerfClear, "CTRL write");
     refused(kRegIrqEnable, 0xF, "IRQ_ENABLE write");
     refused(env.rng.pick(read_only), env.rng.u32(), "read-only write");
@@ -529,7 +528,7 @@ TB_TEST(reg_push_back_to_back, 4000000) {
   enum class Order { kAscending, kDescending, kRandom, kOthersFirst, kTagOnly, kNone };
   const std::vector<std::pair<Order, const char*>> rounds = {
       {Order::kAscending, "DESC0 first"},
-      {Order::kDescending, "DESC15 first"},
+      {Order::kDescending, "DESC19 first"},
       {Order::kRandom, "random order"},
       {Order::kOthersFirst, "reads and IRQ_ENABLE first"},
       {Order::kTagOnly, "DESC0 alone"},
@@ -603,7 +602,7 @@ TB_TEST(reg_push_back_to_back, 4000000) {
     }
     for (const int word : words) {
       const uint64_t access = env.cycle() + 1;
-      env.write(static_cast<uint16_t>(kRegDescBase + 4 * word), env.jobs[two].words[word]);
+      env.write(desc_reg(word), env.jobs[two].words[word]);
       expect_waits(fmt("DESC%d write", word).c_str(), access, push + 1 + word / 2);
       waits += fmt(" %d", env.apb.waited());
     }
