@@ -721,7 +721,87 @@ IrcTaskOut run_irc_task(int m, int n, int qm, const FactorOut& factor, const Mat
   return out;
 }
 
-Desc decode_desc(const uint32_t desc[16]) {
+LayerOut mix_layer(int m, const LayerOut& first, const LayerOut& second, int a) {
+  if (a <= 0) {
+    return first;
+  }
+  if (a >= kWeightOne) {
+    return second;
+  }
+  LayerOut out{};
+  out.g.assign(m, Cplx{0, 0});
+
+  // Dead in either task
+  if (first.dead || second.dead) {
+    out.dead = true;
+    return out;
+  }
+
+  // Common exponent; an all-zero row takes the exponent of the other row
+  auto zero_row = [m](const LayerOut& layer) {
+    for (int row = 0; row < m; ++row) {
+      if (layer.g[row].re != 0 || layer.g[row].im != 0) {
+        return false;
+      }
+    }
+    return true;
+  };
+  const int z0 = zero_row(first) ? second.x : first.x;
+  const int z1 = zero_row(second) ? first.x : second.x;
+  out.x = std::max(z0, z1);
+  note("mix_align", out.x - std::min(z0, z1));
+
+  // Aligned convex mix of the mantissas
+  auto blend = [a](i128 m0, i128 m1) { return rnd(kWeightOne * m0 + a * (m1 - m0), 7); };
+  for (int row = 0; row < m; ++row) {
+    const i128 re0 = rnd(first.g[row].re, out.x - z0);
+    const i128 im0 = rnd(first.g[row].im, out.x - z0);
+    const i128 re1 = rnd(second.g[row].re, out.x - z1);
+    const i128 im1 = rnd(second.g[row].im, out.x - z1);
+    out.g[row] = Cplx{static_cast<int64_t>(blend(re0, re1)), static_cast<int64_t>(blend(im0, im1))};
+    note("mix_G", out.g[row]);
+  }
+
+  // Weight mix from the stored fields
+  const int we0 = static_cast<int>(first.weight >> 15);
+  const int we1 = static_cast<int>(second.weight >> 15);
+  const i128 wt0 = we0 != 0 ? (1 << 15) + (first.weight & 0x7FFFu) : 0;
+  const i128 wt1 = we1 != 0 ? (1 << 15) + (second.weight & 0x7FFFu) : 0;
+  const int top = std::max(we0, we1);
+  if (top == 0) {
+    return out;
+  }
+  const i128 w0 = rnd(wt0, top - we0);
+  const i128 w1 = rnd(wt1, top - we1);
+  const i128 v = kWeightOne * w0 + a * (w1 - w0);
+  note("mix_v", v);
+  if (v == 0) {
+    return out;
+  }
+  const int length = bitlen(static_cast<u128>(v));
+  const int we = top + length - 23;
+  if (we < 1) {
+    return out;
+  }
+  out.wm = static_cast<uint32_t>(scale_floor(static_cast<u128>(v), 16 - length));
+  out.we = we;
+  out.weight = weight_field(out.wm, out.we);
+  note("mix_wm", out.wm);
+  note("mix_we", out.we);
+  return out;
+}
+
+std::vector<LayerOut> mix_layers(int m, const std::vector<LayerOut>& first,
+                                 const std::vector<LayerOut>& second, int a) {
+  std::vector<LayerOut> out;
+  out.reserve(first.size());
+  for (size_t k = 0; k < first.size(); ++k) {
+    out.push_back(mix_layer(m, first[k], second[k], a));
+  }
+  return out;
+}
+
+Desc decode_desc(const uint32_t* desc, int words) {
   Desc d{};
   d.tag = static_cast<uint16_t>(desc[0] & 0xFFFFu);
   d.irq = ((desc[0] >> 16) & 1u) != 0;
@@ -732,6 +812,7 @@ Desc decode_desc(const uint32_t desc[16]) {
   d.two_occ = ((desc[1] >> 16) & 1u) != 0;
   d.split = static_cast<int>((desc[1] >> 20) & 0xFu);
   d.irc = ((desc[1] >> 17) & 1u) != 0;
+  d.interp = ((desc[1] >> 18) & 1u) != 0;
   d.prb_start = static_cast<int>(desc[2] & 0x1FFu);
   d.prb_count = static_cast<int>((desc[2] >> 16) & 0x1FFu);
   d.h_base = desc[3];
@@ -747,11 +828,18 @@ Desc decode_desc(const uint32_t desc[16]) {
   d.llr_prb_stride = desc[13];
   d.sinr_base = desc[14];
   d.sinr_prb_stride = desc[15];
+
+  // Interpolation weights, four to a word
+  for (int sym = 0; sym < kMaxSym; ++sym) {
+    const int word = kDescWordsBase + sym / 4;
+    const uint32_t value = word < words ? desc[word] : 0u;
+    d.weight[sym] = static_cast<int>((value >> (8 * (sym % 4))) & 0xFFu);
+  }
   return d;
 }
 
-bool check_desc(const uint32_t desc[16]) {
-  const Desc d = decode_desc(desc);
+bool check_desc(const uint32_t* desc, int words) {
+  const Desc d = decode_desc(desc, words);
 
   // Shape
   if (d.m < 1 || d.m > kMaxAnt) {
@@ -766,7 +854,18 @@ bool check_desc(const uint32_t desc[16]) {
   if (d.s < 1 || d.s > 14) {
     return false;
   }
-  if (d.two_occ ? (d.split < 1 || d.split > d.s - 1) : (d.split != 0)) {
+
+  // Occasions, with SPLIT not checked under INTERP
+  if (d.interp) {
+    if (!d.two_occ) {
+      return false;
+    }
+    for (int sym = 0; sym < d.s; ++sym) {
+      if (d.weight[sym] > kWeightOne) {
+        return false;
+      }
+    }
+  } else if (d.two_occ ? (d.split < 1 || d.split > d.s - 1) : (d.split != 0)) {
     return false;
   }
 
@@ -826,11 +925,16 @@ Mat read_cov(MemIf& mem, uint32_t addr, int m) {
 
 }  // namespace
 
-Record run_job(const uint32_t desc[16], MemIf& mem) {
-  const Desc d = decode_desc(desc);
+Record run_job(const uint32_t* desc, MemIf& mem) { return run_job(desc, kDescWordsBase, mem); }
+
+Record run_job(const uint32_t* desc, int words, MemIf& mem, JobTrace* trace) {
+  const Desc d = decode_desc(desc, words);
   Record rec{};
   rec.tag = d.tag;
-  if (!check_desc(desc)) {
+  if (trace != nullptr) {
+    trace->dead.clear();
+  }
+  if (!check_desc(desc, words)) {
     rec.status = kStatusInvalidDescriptor;
     return rec;
   }
@@ -889,13 +993,24 @@ Record run_job(const uint32_t desc[16], MemIf& mem) {
         mem.write8(sinr_addr + 2 * k, static_cast<uint8_t>(report & 0xFFu));
         mem.write8(sinr_addr + 2 * k + 1, static_cast<uint8_t>(report >> 8));
       }
+      if (trace != nullptr) {
+        uint8_t mask = 0;
+        for (int k = 0; k < d.n; ++k) {
+          mask |= task.layers[k].dead ? static_cast<uint8_t>(1u << k) : 0;
+        }
+        trace->dead.push_back(mask);
+      }
       tasks.push_back(std::move(task.layers));
     }
 
-    // Data symbols
+    // Data symbols, each with its own mix under INTERP
     for (int sym = 0; sym < d.s; ++sym) {
-      const int occ = (d.two_occ && sym >= d.split) ? 1 : 0;
-      const std::vector<LayerOut>& layers = tasks[occ];
+      std::vector<LayerOut> layers;
+      if (d.interp) {
+        layers = mix_layers(d.m, tasks[0], tasks[1], d.weight[sym]);
+      } else {
+        layers = tasks[(d.two_occ && sym >= d.split) ? 1 : 0];
+      }
       const uint32_t s_index = static_cast<uint32_t>(sym);
       const uint32_t iq_addr = d.iq_base + s_index * d.iq_sym_stride + p * d.iq_prb_stride;
       const uint32_t llr_addr = d.llr_base + s_index * d.llr_sym_stride + p * d.llr_prb_stride;

@@ -19,6 +19,10 @@ constexpr int kMaxAnt = 8;
 constexpr int kRePerPrb = 12;
 constexpr int kMaxPrb = 273;
 constexpr int kAugFrac = 22;
+constexpr int kDescWords = 20;
+constexpr int kDescWordsBase = 16;
+constexpr int kMaxSym = 14;
+constexpr int kWeightOne = 128;
 
 // Completion status codes
 enum Status : uint8_t {
@@ -142,6 +146,12 @@ struct IrcTaskOut {
 
 IrcTaskOut run_irc_task(int m, int n, int qm, const FactorOut& factor, const Mat& h);
 
+// Filter interpolation between task 0 and task 1 for a in 0 to 128; a layer zeroed by the
+// dead-layer rule reads dead, and report, mse and sinr8 of a mixed layer read zero
+LayerOut mix_layer(int m, const LayerOut& first, const LayerOut& second, int a);
+std::vector<LayerOut> mix_layers(int m, const std::vector<LayerOut>& first,
+                                 const std::vector<LayerOut>& second, int a);
+
 // Memory and jobs
 struct MemIf {
   virtual ~MemIf() = default;
@@ -171,6 +181,8 @@ struct Desc {
   bool two_occ;
   int split;
   bool irc;
+  bool interp;
+  int weight[kMaxSym];
   int prb_start;
   int prb_count;
   uint32_t h_base;
@@ -188,10 +200,17 @@ struct Desc {
   uint32_t sinr_prb_stride;
 };
 
-Desc decode_desc(const uint32_t desc[16]);
-bool check_desc(const uint32_t desc[16]);
+// Per-task dead layers of a job, PRB-major then occasion, bit k for layer k
+struct JobTrace {
+  std::vector<uint8_t> dead;
+};
+
+// A descriptor of fewer than kDescWords words reads zero in the missing words
+Desc decode_desc(const uint32_t* desc, int words = kDescWordsBase);
+bool check_desc(const uint32_t* desc, int words = kDescWordsBase);
 int iq_pitch(int m);
-Record run_job(const uint32_t desc[16], MemIf& mem);
+Record run_job(const uint32_t* desc, MemIf& mem);
+Record run_job(const uint32_t* desc, int words, MemIf& mem, JobTrace* trace = nullptr);
 
 // Optional hook that sees every internal quantity, for range studies
 struct RangeProbe {

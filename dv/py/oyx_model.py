@@ -78,6 +78,51 @@ def lib():
     handle.oyx_c_run_job.restype = ctypes.c_int
     handle.oyx_c_check_desc.argtypes = [ptr(np.uint32, flags="C_CONTIGUOUS")]
     handle.oyx_c_check_desc.restype = ctypes.c_int
+    handle.oyx_c_run_job_words.argtypes = [
+        ptr(np.uint32, flags="C_CONTIGUOUS"),
+        ctypes.c_int,
+        ptr(np.uint8, flags="C_CONTIGUOUS"),
+        ctypes.c_uint32,
+        ctypes.c_uint32,
+        ptr(np.uint32, flags="C_CONTIGUOUS"),
+        ptr(np.uint8, flags="C_CONTIGUOUS"),
+        ctypes.c_int,
+    ]
+    handle.oyx_c_run_job_words.restype = ctypes.c_int
+    handle.oyx_c_check_desc_words.argtypes = [ptr(np.uint32, flags="C_CONTIGUOUS"), ctypes.c_int]
+    handle.oyx_c_check_desc_words.restype = ctypes.c_int
+    handle.oyx_c_mix.argtypes = [
+        ctypes.c_int,
+        ctypes.c_int,
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+    ]
+    handle.oyx_c_mix.restype = ctypes.c_int
+    handle.oyx_c_interp_prb.argtypes = [
+        ctypes.c_int,
+        ctypes.c_int,
+        ctypes.c_int,
+        ctypes.c_int,
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ctypes.c_uint32,
+        ptr(np.int16, flags="C_CONTIGUOUS"),
+        ctypes.c_int,
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ctypes.c_int,
+        ptr(np.int16, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+        ptr(np.int16, flags="C_CONTIGUOUS"),
+        ptr(np.int8, flags="C_CONTIGUOUS"),
+        ptr(np.int32, flags="C_CONTIGUOUS"),
+    ]
+    handle.oyx_c_interp_prb.restype = ctypes.c_int
     handle.oyx_c_range_start.argtypes = []
     handle.oyx_c_range_stop.argtypes = []
     handle.oyx_c_range_count.restype = ctypes.c_int
@@ -206,13 +251,142 @@ def run_irc_prb(r_lower, h_list, qm, y_list):
     }
 
 
+DESC_WORDS = 20
+
+
+def _desc_words(desc):
+    words = np.ascontiguousarray(desc, dtype=np.uint32)
+    if not 16 <= words.size <= DESC_WORDS:
+        raise ValueError(f"a descriptor has 16 to {DESC_WORDS} words, not {words.size}")
+    return words
+
+
 def run_job(desc, memory, base):
-    """Run one job on a byte array that starts at address base; returns the record words."""
-    record = np.zeros(8, dtype=np.uint32)
-    outside = lib().oyx_c_run_job(
-        np.ascontiguousarray(desc, dtype=np.uint32), memory, base, memory.size, record
-    )
+    """Run one job on a byte array that starts at address base; returns the record words.
+
+    desc has 16 to 20 words, and missing weight words read as zero.
+    """
+    record, outside, _ = run_job_traced(desc, memory, base)
     return record, outside
+
+
+def run_job_traced(desc, memory, base):
+    """Run one job and also return the dead-layer masks of its tasks.
+
+    The masks are PRB-major then occasion, bit k set when layer k of that
+    task is dead; an invalid descriptor gives none.
+    """
+    words = _desc_words(desc)
+    record = np.zeros(8, dtype=np.uint32)
+    dead = np.zeros(2 * 273, dtype=np.uint8)
+    outside = lib().oyx_c_run_job_words(
+        words, words.size, memory, base, memory.size, record, dead, dead.size
+    )
+    prb_count = (int(words[2]) >> 16) & 0x1FF
+    occasions = 2 if (int(words[1]) >> 16) & 1 else 1
+    tasks = prb_count * occasions if (record[0] >> 16) & 0xF == 0 else 0
+    return record, outside, dead[:tasks].reshape(-1, occasions) if tasks else dead[:0]
+
+
+def check_desc(desc):
+    """True when a descriptor of 16 to 20 words is valid."""
+    words = _desc_words(desc)
+    return bool(lib().oyx_c_check_desc_words(words, words.size))
+
+
+def weight_words(weights):
+    """Descriptor words 16 to 19 for up to 14 interpolation weights."""
+    words = np.zeros(4, dtype=np.uint32)
+    for sym, value in enumerate(weights):
+        words[sym // 4] |= (int(value) & 0xFF) << (8 * (sym % 4))
+    return words
+
+
+def mix(g0, layer0, g1, layer1, a):
+    """Mix one layer of two tasks at weight a (0 to 128).
+
+    g0 and g1 are complex rows of M integer entries, and layer0 and layer1
+    hold (dead, weight field, exponent). Returns the mixed row and its
+    (dead, weight field, exponent).
+    """
+    m = len(g0)
+    g_out = np.zeros(2 * m, dtype=np.int32)
+    layer_out = np.zeros(3, dtype=np.int32)
+
+    def row(values):
+        values = np.asarray(values)
+        parts = np.empty((m, 2), dtype=np.int32)
+        parts[:, 0] = values.real
+        parts[:, 1] = values.imag
+        return np.ascontiguousarray(parts.reshape(-1))
+
+    status = lib().oyx_c_mix(
+        m, int(a), row(g0), np.asarray(layer0, dtype=np.int32), row(g1),
+        np.asarray(layer1, dtype=np.int32), g_out, layer_out,
+    )
+    if status != 0:
+        raise ValueError(f"oyx_c_mix refused M {m} a {a}")
+    return _complex(g_out.reshape(m, 2)), tuple(int(value) for value in layer_out)
+
+
+def run_interp_prb(h_pair, qm, weights, y, s2=0, r_lower=None):
+    """Run one PRB of an INTERP job, MMSE or, with r_lower, IRC.
+
+    h_pair holds the M x N channels of occasions 0 and 1, y is symbols x RE x M,
+    and weights holds one weight (0 to 128) per symbol, all with integer parts.
+    Per-task values have a leading task axis and mixed values a leading symbol
+    axis; dead flags come from the model, as the reference's dead-layer rule needs.
+    """
+    m, n = h_pair[0].shape
+    y = np.asarray(y)
+    symbols, num_re = y.shape[0], y.shape[1]
+    if r_lower is None:
+        irc = 0
+        r_parts = np.zeros(2, dtype=np.int32)
+    else:
+        irc = 1
+        r_lower = np.asarray(r_lower)
+        r_parts = np.empty((r_lower.size, 2), dtype=np.int32)
+        r_parts[:, 0] = r_lower.real
+        r_parts[:, 1] = r_lower.imag
+    task = np.zeros(2 * n * 5, dtype=np.int32)
+    task_g = np.zeros(2 * n * m * 2, dtype=np.int32)
+    symbol = np.zeros(symbols * n * 3, dtype=np.int32)
+    symbol_g = np.zeros(symbols * n * m * 2, dtype=np.int32)
+    x = np.zeros(symbols * num_re * n * 2, dtype=np.int16)
+    llr = np.zeros(symbols * num_re * n * qm, dtype=np.int8)
+    flags = np.zeros(10, dtype=np.int32)
+    status = lib().oyx_c_interp_prb(
+        m, n, qm, irc, np.ascontiguousarray(r_parts.reshape(-1)), int(s2),
+        np.concatenate([_interleave(h) for h in h_pair]), symbols,
+        np.ascontiguousarray(weights, dtype=np.int32), num_re, _interleave(y),
+        task, task_g, symbol, symbol_g, x, llr, flags,
+    )
+    if status != 0:
+        raise ValueError(f"oyx_c_interp_prb refused M {m} N {n} QM {qm} with {symbols} symbols")
+    task = task.reshape(2, n, 5)
+    symbol = symbol.reshape(symbols, n, 3)
+    per_task = flags[:8].reshape(2, 4)
+    return {
+        "dead": task[..., 0].astype(bool),
+        "report": task[..., 1].astype(np.uint32),
+        "weight": task[..., 2].astype(np.uint32),
+        "mse": task[..., 3].astype(np.uint32),
+        "exponent": task[..., 4],
+        "g": _complex(task_g.reshape(2, n, m, 2)),
+        "mixed_dead": symbol[..., 0].astype(bool),
+        "mixed_weight": symbol[..., 1].astype(np.uint32),
+        "mixed_exponent": symbol[..., 2],
+        "mixed_g": _complex(symbol_g.reshape(symbols, n, m, 2)),
+        "x": _complex(x.reshape(symbols, num_re, n, 2)),
+        "llr": llr.reshape(symbols, num_re, n, qm),
+        "singular": [bool(per_task[t, 0]) for t in range(2)],
+        "floored": [bool(per_task[t, 1]) for t in range(2)],
+        "v": [int(per_task[t, 2]) for t in range(2)],
+        "k": [int(per_task[t, 3]) for t in range(2)],
+        "sat_count": int(flags[8]),
+        "mode": WHT_MODES[int(flags[9])] if irc else None,
+    }
 
 
 def ranges_start():
