@@ -731,13 +731,13 @@ LayerOut mix_layer(int m, const LayerOut& first, const LayerOut& second, int a) 
   LayerOut out{};
   out.g.assign(m, Cplx{0, 0});
 
-  // Dead in either task
+  // Zero a layer dead in either task
   if (first.dead || second.dead) {
     out.dead = true;
     return out;
   }
 
-  // Common exponent; an all-zero row takes the exponent of the other row
+  // Align both rows to the larger exponent, an all-zero row taking the other's
   auto zero_row = [m](const LayerOut& layer) {
     for (int row = 0; row < m; ++row) {
       if (layer.g[row].re != 0 || layer.g[row].im != 0) {
@@ -751,7 +751,7 @@ LayerOut mix_layer(int m, const LayerOut& first, const LayerOut& second, int a) 
   out.x = std::max(z0, z1);
   note("mix_align", out.x - std::min(z0, z1));
 
-  // Aligned convex mix of the mantissas
+  // Mix the mantissas
   auto blend = [a](i128 m0, i128 m1) { return rnd(kWeightOne * m0 + a * (m1 - m0), 7); };
   for (int row = 0; row < m; ++row) {
     const i128 re0 = rnd(first.g[row].re, out.x - z0);
@@ -762,7 +762,7 @@ LayerOut mix_layer(int m, const LayerOut& first, const LayerOut& second, int a) 
     note("mix_G", out.g[row]);
   }
 
-  // Weight mix from the stored fields
+  // Mix the weights from their stored fields
   const int we0 = static_cast<int>(first.weight >> 15);
   const int we1 = static_cast<int>(second.weight >> 15);
   const i128 wt0 = we0 != 0 ? (1 << 15) + (first.weight & 0x7FFFu) : 0;
@@ -829,7 +829,7 @@ Desc decode_desc(const uint32_t* desc, int words) {
   d.sinr_base = desc[14];
   d.sinr_prb_stride = desc[15];
 
-  // Interpolation weights, four to a word
+  // Unpack the weights, four to a word
   for (int sym = 0; sym < kMaxSym; ++sym) {
     const int word = kDescWordsBase + sym / 4;
     const uint32_t value = word < words ? desc[word] : 0u;
@@ -855,7 +855,7 @@ bool check_desc(const uint32_t* desc, int words) {
     return false;
   }
 
-  // Occasions, with SPLIT not checked under INTERP
+  // Check occasions, and weights instead of SPLIT under INTERP
   if (d.interp) {
     if (!d.two_occ) {
       return false;
@@ -1003,7 +1003,7 @@ Record run_job(const uint32_t* desc, int words, MemIf& mem, JobTrace* trace) {
       tasks.push_back(std::move(task.layers));
     }
 
-    // Data symbols, each with its own mix under INTERP
+    // Equalize data symbols, each with its own mix under INTERP
     for (int sym = 0; sym < d.s; ++sym) {
       std::vector<LayerOut> layers;
       if (d.interp) {

@@ -146,8 +146,8 @@ struct IrcTaskOut {
 
 IrcTaskOut run_irc_task(int m, int n, int qm, const FactorOut& factor, const Mat& h);
 
-// Filter interpolation between task 0 and task 1 for a in 0 to 128; a layer zeroed by the
-// dead-layer rule reads dead, and report, mse and sinr8 of a mixed layer read zero
+// Filter interpolation between task 0 and task 1 for a in 0 to 128. A layer zeroed by the
+// dead-layer rule reads dead, and a mixed layer carries no report, mse or sinr8.
 LayerOut mix_layer(int m, const LayerOut& first, const LayerOut& second, int a);
 std::vector<LayerOut> mix_layers(int m, const std::vector<LayerOut>& first,
                                  const std::vector<LayerOut>& second, int a);

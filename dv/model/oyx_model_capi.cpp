@@ -106,7 +106,7 @@ void fill_record(const oyx::Record& rec, uint32_t* record) {
   record[6] = rec.irc_floored_count | (static_cast<uint32_t>(rec.irc_diag_count) << 16);
 }
 
-// Stored layer from its row and the words dead, weight field and exponent
+// Rebuild a stored layer from its row and the words dead, weight field and exponent
 oyx::LayerOut stored_layer(int m, const int32_t* g, const int32_t* layer) {
   oyx::LayerOut out{};
   out.dead = layer[0] != 0;
@@ -290,7 +290,7 @@ int oyx_c_run_job(const uint32_t* desc, uint8_t* mem, uint32_t base, uint32_t si
 
 int oyx_c_check_desc(const uint32_t* desc) { return oyx::check_desc(desc) ? 1 : 0; }
 
-// Job of 16 to 20 descriptor words; dead_out, if given, gets the dead-layer mask of each task
+// Whole job of 16 to 20 descriptor words, with the dead-layer mask of each task if asked
 int oyx_c_run_job_words(const uint32_t* desc, int words, uint8_t* mem, uint32_t base,
                         uint32_t size, uint32_t* record, uint8_t* dead_out, int dead_capacity) {
   if (words < oyx::kDescWordsBase || words > oyx::kDescWords) {
@@ -313,7 +313,7 @@ int oyx_c_check_desc_words(const uint32_t* desc, int words) {
   return oyx::check_desc(desc, words) ? 1 : 0;
 }
 
-// Mix of one layer; layer words are dead, weight field and exponent
+// Mix one layer given as its row and the words dead, weight field and exponent
 int oyx_c_mix(int m, int a, const int32_t* g0, const int32_t* layer0, const int32_t* g1,
               const int32_t* layer1, int32_t* g_out, int32_t* layer_out) {
   if (m < 1 || m > oyx::kMaxAnt || a < 0 || a > oyx::kWeightOne) {
@@ -328,7 +328,7 @@ int oyx_c_mix(int m, int a, const int32_t* g0, const int32_t* layer0, const int3
   return 0;
 }
 
-// One PRB of an INTERP job, MMSE or IRC, from the two occasions' H to the LLRs of every symbol
+// Run one PRB of an INTERP job, MMSE or IRC, from both occasions' H to every symbol's LLRs
 int oyx_c_interp_prb(int m, int n, int qm, int irc, const int32_t* r, uint32_t s2,
                      const int16_t* h, int symbols, const int32_t* weights, int num_re,
                      const int16_t* y, int32_t* task_out, int32_t* task_g_out,
@@ -344,7 +344,7 @@ int oyx_c_interp_prb(int m, int n, int qm, int irc, const int32_t* r, uint32_t s
     }
   }
 
-  // Covariance factor of an IRC PRB
+  // Factor the covariance of an IRC PRB
   oyx::FactorOut factor{};
   if (irc != 0) {
     oyx::Mat rm(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
@@ -359,7 +359,7 @@ int oyx_c_interp_prb(int m, int n, int qm, int irc, const int32_t* r, uint32_t s
   std::fill(flags_out, flags_out + 10, 0);
   flags_out[9] = irc != 0 ? static_cast<int32_t>(factor.mode) : -1;
 
-  // Both occasions
+  // Form both occasions
   std::vector<std::vector<oyx::LayerOut>> tasks;
   for (int t = 0; t < 2; ++t) {
     oyx::Mat hm(m, std::vector<oyx::Cplx>(n));
@@ -396,7 +396,7 @@ int oyx_c_interp_prb(int m, int n, int qm, int irc, const int32_t* r, uint32_t s
     tasks.push_back(std::move(task.layers));
   }
 
-  // Mixed rows and REs of every symbol
+  // Mix and equalize every symbol
   int sat_count = 0;
   std::vector<oyx::Cplx> ym(m);
   for (int sym = 0; sym < symbols; ++sym) {

@@ -1168,6 +1168,735 @@ void test_irc_job() {
         mmse_rec.irc_floored_count + mmse_rec.irc_diag_count, 0);
 }
 
+// Build a layer as the filter store holds it
+oyx::LayerOut stored_layer(const std::vector<oyx::Cplx>& g, int x, uint32_t weight, bool dead) {
+  oyx::LayerOut layer{};
+  layer.dead = dead;
+  layer.g = g;
+  layer.x = x;
+  layer.weight = weight;
+  layer.we = static_cast<int>(weight >> 15);
+  layer.wm = layer.we != 0 ? (1u << 15) + (weight & 0x7FFFu) : 0u;
+  return layer;
+}
+
+bool layer_equal(const oyx::LayerOut& a, const oyx::LayerOut& b) {
+  if (a.dead != b.dead || a.x != b.x || a.wm != b.wm || a.we != b.we || a.weight != b.weight ||
+      a.g.size() != b.g.size()) {
+    return false;
+  }
+  for (size_t c = 0; c < a.g.size(); ++c) {
+    if (a.g[c].re != b.g[c].re || a.g[c].im != b.g[c].im) {
+      return false;
+    }
+  }
+  return true;
+}
+
+double weight_value(const oyx::LayerOut& layer) {
+  return layer.we == 0 ? 0.0 : std::ldexp(static_cast<double>(layer.wm), layer.we - 33);
+}
+
+// Bound one part of a mixed entry in units of 2^X. The mix rounds once, and the row whose
+// exponent is raised rounds once more, weighted by its share.
+double entry_bound(int z0, int z1, int a) {
+  const double share = z0 < z1 ? (128 - a) / 128.0 : (z1 < z0 ? a / 128.0 : 0.0);
+  return 0.5 + 0.5 * share;
+}
+
+// Check synthetic mixes against double and the exact cases
+void test_interp_mix() {
+  std::printf("filter interpolation, synthetic rows\n");
+  std::mt19937_64 rng(21);
+  std::uniform_int_distribution<int> part(-32768, 32767);
+  double worst_entry = 0;
+  double worst_weight = 0;
+  int inexact_equal = 0;
+  int out_of_range = 0;
+  int ends_wrong = 0;
+  int dead_wrong = 0;
+  int zero_row_wrong = 0;
+  int unnormalized = 0;
+  int mixes = 0;
+  for (int trial = 0; trial < 20000; ++trial) {
+    const int m = 1 + static_cast<int>(rng() % 8);
+    const int a = 1 + static_cast<int>(rng() % 127);
+
+    // Draw rows at full scale, small, or at the 16-bit extremes
+    std::vector<oyx::Cplx> g[2];
+    int x[2];
+    uint32_t weight[2];
+    for (int t = 0; t < 2; ++t) {
+      const int style = static_cast<int>(rng() % 4);
+      for (int c = 0; c < m; ++c) {
+        int64_t re = part(rng);
+        int64_t im = part(rng);
+        if (style == 1) {
+          re /= 1 << (rng() % 12);
+          im /= 1 << (rng() % 12);
+        } else if (style == 2) {
+          re = (rng() & 1) != 0 ? 32767 : -32768;
+          im = (rng() & 1) != 0 ? 32767 : -32768;
+        }
+        g[t].push_back(oyx::Cplx{re, im});
+      }
+      x[t] = -40 + static_cast<int>(rng() % 50);
+      const int we = (rng() % 8) == 0 ? 0 : 1 + static_cast<int>(rng() % 31);
+      weight[t] = we == 0 ? 0u : oyx::weight_field((1u << 15) + (rng() % (1u << 15)), we);
+    }
+    if ((trial % 3) == 0) {
+      x[1] = x[0];
+    }
+    if ((trial % 5) == 0) {
+      weight[1] = (weight[0] & ~0x7FFFu) | (weight[1] & 0x7FFFu);
+    }
+    const oyx::LayerOut first = stored_layer(g[0], x[0], weight[0], false);
+    const oyx::LayerOut second = stored_layer(g[1], x[1], weight[1], false);
+    const oyx::LayerOut mixed = oyx::mix_layer(m, first, second, a);
+    ++mixes;
+
+    // Copy at both ends
+    ends_wrong += layer_equal(oyx::mix_layer(m, first, second, 0), first) ? 0 : 1;
+    ends_wrong += layer_equal(oyx::mix_layer(m, first, second, 128), second) ? 0 : 1;
+
+    // Compare entries with the double mix
+    const double alpha = a / 128.0;
+    const double bound = entry_bound(x[0], x[1], a);
+    for (int c = 0; c < m; ++c) {
+      const int64_t parts[2][2] = {{g[0][c].re, g[0][c].im}, {g[1][c].re, g[1][c].im}};
+      const int64_t got[2] = {mixed.g[c].re, mixed.g[c].im};
+      for (int p = 0; p < 2; ++p) {
+        const double ref = (1.0 - alpha) * std::ldexp(static_cast<double>(parts[0][p]), x[0]) +
+                           alpha * std::ldexp(static_cast<double>(parts[1][p]), x[1]);
+        const double error = std::fabs(std::ldexp(static_cast<double>(got[p]), mixed.x) - ref);
+        worst_entry = std::max(worst_entry, error / std::ldexp(bound, mixed.x));
+        out_of_range += (got[p] < -32768 || got[p] > 32767) ? 1 : 0;
+        if (x[0] == x[1]) {
+          const double exact = std::floor((128.0 * parts[0][p] + a * (parts[1][p] - parts[0][p])) / 128.0 + 0.5);
+          inexact_equal += static_cast<double>(got[p]) != exact ? 1 : 0;
+        }
+      }
+    }
+
+    // Compare the weight with the double mix
+    const int top = std::max(first.we, second.we);
+    const double w_ref = (1.0 - alpha) * weight_value(first) + alpha * weight_value(second);
+    if (top != 0) {
+      const double share = first.we < second.we ? 1.0 - alpha : (second.we < first.we ? alpha : 0.0);
+      const double unit = std::ldexp(1.0, top - 33);
+      double w_bound = 0.5 * share * unit + std::ldexp(w_ref + unit, -15);
+      if (mixed.we == 0) {
+        w_bound += std::ldexp(1.0, -17);
+      }
+      worst_weight = std::max(worst_weight, std::fabs(weight_value(mixed) - w_ref) / w_bound);
+    }
+    if (mixed.we != 0 && (mixed.wm < (1u << 15) || mixed.wm >= (1u << 16) || mixed.we > 31 ||
+                          mixed.weight != oyx::weight_field(mixed.wm, mixed.we))) {
+      ++unnormalized;
+    }
+
+    // Kill the layer in either task
+    for (int t = 0; t < 2; ++t) {
+      const oyx::LayerOut dead = stored_layer(std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}), 0, 0, true);
+      const oyx::LayerOut out = t == 0 ? oyx::mix_layer(m, dead, second, a) : oyx::mix_layer(m, first, dead, a);
+      bool zero = out.dead && out.x == 0 && out.weight == 0 && out.wm == 0 && out.we == 0;
+      for (const auto& value : out.g) {
+        zero = zero && value.re == 0 && value.im == 0;
+      }
+      dead_wrong += zero ? 0 : 1;
+      const oyx::LayerOut copy = t == 0 ? oyx::mix_layer(m, dead, second, 128) : oyx::mix_layer(m, first, dead, 0);
+      dead_wrong += layer_equal(copy, t == 0 ? second : first) ? 0 : 1;
+    }
+
+    // Give one task an all-zero row
+    const oyx::LayerOut empty =
+        stored_layer(std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}), x[0] + 7, weight[0], false);
+    const oyx::LayerOut half = oyx::mix_layer(m, empty, second, a);
+    bool second_zero = true;
+    for (const auto& value : g[1]) {
+      second_zero = second_zero && value.re == 0 && value.im == 0;
+    }
+    const int expect_x = second_zero ? std::max(x[0] + 7, x[1]) : x[1];
+    bool zero_row_ok = half.x == expect_x && !half.dead;
+    for (int c = 0; c < m; ++c) {
+      zero_row_ok = zero_row_ok &&
+                    half.g[c].re == static_cast<int64_t>(std::floor(a * g[1][c].re / 128.0 + 0.5)) &&
+                    half.g[c].im == static_cast<int64_t>(std::floor(a * g[1][c].im / 128.0 + 0.5));
+    }
+    zero_row_wrong += zero_row_ok ? 0 : 1;
+  }
+  std::printf("  %d mixes\n", mixes);
+  check(worst_entry <= 1.0, "mixed entry error over its bound, worst", worst_entry, 1.0);
+  check(inexact_equal == 0, "entries with equal exponents not the rounded mix", inexact_equal, 0);
+  check(out_of_range == 0, "mixed entries outside 16 bits", out_of_range, 0);
+  check(worst_weight <= 1.0, "mixed weight error over its bound, worst", worst_weight, 1.0);
+  check(unnormalized == 0, "mixed weights off the weight format", unnormalized, 0);
+  check(ends_wrong == 0, "a = 0 and a = 128 not an exact copy", ends_wrong, 0);
+  check(dead_wrong == 0, "layer dead in one task not zeroed inside, copied at the ends", dead_wrong, 0);
+  check(zero_row_wrong == 0, "all-zero row not taking the other exponent", zero_row_wrong, 0);
+}
+
+// Check mixed symbols and filters of real tasks against double precision
+void test_interp_float() {
+  std::printf("filter interpolation on channels changing between occasions\n");
+  std::mt19937_64 rng(23);
+  const int shapes[][2] = {{1, 1}, {2, 1}, {2, 2}, {3, 3}, {4, 2}, {4, 4}, {8, 4}, {8, 8}};
+  const int weights[] = {1, 14, 43, 64, 85, 114, 127};
+  double worst_exact = 0;
+  double worst_rounded = 0;
+  double worst_filter = 0;
+  double sum_error = 0;
+  double sum_power = 0;
+  int64_t symbols = 0;
+  int64_t clipped = 0;
+  int irc_pairs = 0;
+  int pairs = 0;
+  for (const auto& shape : shapes) {
+    const int m = shape[0];
+    const int n = shape[1];
+    for (int trial = 0; trial < 60; ++trial) {
+      const bool irc = (trial % 3) == 2;
+      const double amplitude = 300.0 * std::pow(10.0, (trial % 5) * 0.4);
+      const double snr_db = (trial % 7) * 5.0;
+      const double s2_real = n * amplitude * amplitude * 2 * std::pow(10.0, -snr_db / 10.0);
+      const uint32_t s2 = static_cast<uint32_t>(std::max(1.0, std::round(s2_real)));
+
+      // Decorrelate occasion 1 partly from occasion 0 and give it its own gain
+      const oyx::Mat h0 = random_h(rng, m, n, amplitude);
+      const oyx::Mat fresh = random_h(rng, m, n, amplitude);
+      const double rho = 0.3 + 0.1 * (trial % 7);
+      const double gain = (trial % 4) == 0 ? 0.25 : 1.0;
+      oyx::Mat h1 = h0;
+      for (int r = 0; r < m; ++r) {
+        for (int c = 0; c < n; ++c) {
+          const double scale = std::sqrt(1.0 - rho * rho);
+          h1[r][c].re = std::lround(gain * (rho * h0[r][c].re + scale * fresh[r][c].re));
+          h1[r][c].im = std::lround(gain * (rho * h0[r][c].im + scale * fresh[r][c].im));
+        }
+      }
+
+      // Form both tasks
+      oyx::FactorOut factor{};
+      if (irc) {
+        const oyx::Mat lower = lower_triangle(random_covariance(rng, m, std::min(s2_real, 1e9), m > 1 ? 1 : 0, 10.0));
+        factor = oyx::wht_factor(m, lower);
+      }
+      std::vector<oyx::LayerOut> tasks[2];
+      uint64_t noise_used[2] = {0, 0};
+      bool singular = false;
+      const oyx::Mat* hs[2] = {&h0, &h1};
+      for (int t = 0; t < 2; ++t) {
+        if (irc) {
+          const oyx::IrcTaskOut out = oyx::run_irc_task(m, n, 8, factor, *hs[t]);
+          tasks[t] = out.layers;
+          singular = singular || out.task.singular;
+        } else {
+          const oyx::TaskOut out = oyx::run_task(m, n, 8, *hs[t], s2);
+          tasks[t] = out.layers;
+          noise_used[t] = out.aug.noise_used;
+          singular = singular || out.singular;
+        }
+      }
+      if (singular) {
+        continue;
+      }
+      ++pairs;
+      irc_pairs += irc ? 1 : 0;
+
+      // Form the unbiased double MMSE filter of each MMSE occasion
+      DMat reference[2];
+      if (!irc) {
+        for (int t = 0; t < 2; ++t) {
+          const DMat hd = to_double(*hs[t], 1.0);
+          reference[t] = double_mmse(hd, std::ldexp(static_cast<double>(noise_used[t]), -20));
+          for (int k = 0; k < n; ++k) {
+            cd wh = 0;
+            for (int r = 0; r < m; ++r) {
+              wh += reference[t][k][r] * hd[r][k];
+            }
+            for (int r = 0; r < m; ++r) {
+              reference[t][k][r] /= wh.real();
+            }
+          }
+        }
+      }
+
+      // Draw samples of a symbol between the occasions
+      std::normal_distribution<double> normal(0.0, 1.0);
+      std::vector<std::vector<oyx::Cplx>> ys(12, std::vector<oyx::Cplx>(m));
+      for (auto& y : ys) {
+        for (int r = 0; r < m; ++r) {
+          double re = normal(rng) * std::sqrt(s2_real / 2);
+          double im = normal(rng) * std::sqrt(s2_real / 2);
+          for (int c = 0; c < n; ++c) {
+            const double sym_re = (rng() & 1) != 0 ? 0.7071 : -0.7071;
+            const double sym_im = (rng() & 1) != 0 ? 0.7071 : -0.7071;
+            re += 0.5 * ((h0[r][c].re + h1[r][c].re) * sym_re - (h0[r][c].im + h1[r][c].im) * sym_im);
+            im += 0.5 * ((h0[r][c].re + h1[r][c].re) * sym_im + (h0[r][c].im + h1[r][c].im) * sym_re);
+          }
+          y[r].re = std::max(-32768L, std::min(32767L, std::lround(re)));
+          y[r].im = std::max(-32768L, std::min(32767L, std::lround(im)));
+        }
+      }
+
+      for (int a : weights) {
+        const double alpha = a / 128.0;
+        const std::vector<oyx::LayerOut> mixed = oyx::mix_layers(m, tasks[0], tasks[1], a);
+        for (int k = 0; k < n; ++k) {
+          const oyx::LayerOut& layer = mixed[k];
+          const oyx::LayerOut* own[2] = {&tasks[0][k], &tasks[1][k]};
+          if (layer.dead) {
+            continue;
+          }
+
+          // Compare the mixed filter with the mix of the double filters
+          if (!irc) {
+            double row_max = 0;
+            double row_err = 0;
+            for (int r = 0; r < m; ++r) {
+              const cd ref = (1.0 - alpha) * reference[0][k][r] + alpha * reference[1][k][r];
+              const cd got = cd(static_cast<double>(layer.g[r].re), static_cast<double>(layer.g[r].im)) *
+                             std::ldexp(1.0, layer.x - 8);
+              row_max = std::max({row_max, std::abs(reference[0][k][r]), std::abs(reference[1][k][r])});
+              row_err = std::max(row_err, std::abs(got - ref));
+            }
+            worst_filter = std::max(worst_filter, row_err / row_max);
+          }
+
+          // Compare the symbol with the double mix of the occasions' outputs
+          const int z0 = own[0]->x;
+          const int z1 = own[1]->x;
+          const double bound_row = entry_bound(z0, z1, a);
+          for (const auto& y : ys) {
+            cd exact[2];
+            double x_round[2][2];
+            for (int t = 0; t < 2; ++t) {
+              cd acc = 0;
+              for (int r = 0; r < m; ++r) {
+                acc += cd(static_cast<double>(own[t]->g[r].re), static_cast<double>(own[t]->g[r].im)) *
+                       cd(static_cast<double>(y[r].re), static_cast<double>(y[r].im));
+              }
+              exact[t] = acc * std::ldexp(1.0, own[t]->x);
+              const oyx::Cplx rounded = oyx::equalize(m, *own[t], y);
+              x_round[t][0] = static_cast<double>(rounded.re);
+              x_round[t][1] = static_cast<double>(rounded.im);
+            }
+            double spread = 0;
+            for (int r = 0; r < m; ++r) {
+              spread += std::fabs(static_cast<double>(y[r].re)) + std::fabs(static_cast<double>(y[r].im));
+            }
+            const double bound = std::ldexp(bound_row * spread, layer.x) + 0.5;
+            const oyx::Cplx got = oyx::equalize(m, layer, y);
+            const cd ref = (1.0 - alpha) * exact[0] + alpha * exact[1];
+            const double ref_parts[2] = {ref.real(), ref.imag()};
+            const double got_parts[2] = {static_cast<double>(got.re), static_cast<double>(got.im)};
+            bool in_range = true;
+            for (int p = 0; p < 2; ++p) {
+              in_range = in_range && std::fabs(ref_parts[p]) + bound < 32767.0 &&
+                         std::fabs(x_round[0][p]) < 32767.0 && std::fabs(x_round[1][p]) < 32767.0;
+            }
+            if (!in_range) {
+              ++clipped;
+              continue;
+            }
+            for (int p = 0; p < 2; ++p) {
+              const double mixed_round = (1.0 - alpha) * x_round[0][p] + alpha * x_round[1][p];
+              worst_exact = std::max(worst_exact, std::fabs(got_parts[p] - ref_parts[p]) / bound);
+              worst_rounded = std::max(worst_rounded, std::fabs(got_parts[p] - mixed_round) / (bound + 0.5));
+            }
+            sum_error += std::norm(cd(got_parts[0], got_parts[1]) - ref);
+            sum_power += std::norm(ref);
+            ++symbols;
+          }
+        }
+      }
+    }
+  }
+  std::printf("  %d task pairs (%d IRC), %lld layer symbols, %lld left out near saturation\n", pairs,
+              irc_pairs, static_cast<long long>(symbols), static_cast<long long>(clipped));
+  check(worst_exact <= 1.0, "mixed x against double mix of unrounded outputs, over bound", worst_exact, 1.0);
+  check(worst_rounded <= 1.0, "mixed x against double mix of both outputs, over bound", worst_rounded, 1.0);
+  std::printf("  mixed x error against double mix: mean %.3f LSB^2, %.1f dB of the symbol power\n",
+              sum_error / static_cast<double>(symbols), 10.0 * std::log10(sum_error / sum_power));
+  const double filter_bound = 1e-3 + std::sqrt(2.0) * std::ldexp(1.0, -13);
+  check(worst_filter <= filter_bound, "mixed filter against double MMSE mix, relative", worst_filter,
+        filter_bound);
+}
+
+// Check zero-weight and dead layers in real tasks
+void test_interp_layers() {
+  std::printf("filter interpolation, dead and zero-weight layers\n");
+  std::mt19937_64 rng(29);
+  const int m = 4;
+  const int n = 2;
+  int weak_found = 0;
+  int weak_wrong = 0;
+  for (int trial = 0; trial < 50; ++trial) {
+    // Put layer 1 about 40 dB below the noise in occasion 0 only
+    oyx::Mat h0 = random_h(rng, m, n, 3000.0);
+    const oyx::Mat h1 = random_h(rng, m, n, 3000.0);
+    for (int r = 0; r < m; ++r) {
+      h0[r][1] = oyx::Cplx{h0[r][1].re / 300, h0[r][1].im / 300};
+    }
+    const uint32_t s2 = 4000000;
+    const oyx::TaskOut t0 = oyx::run_task(m, n, 8, h0, s2);
+    const oyx::TaskOut t1 = oyx::run_task(m, n, 8, h1, s2);
+    const oyx::LayerOut& weak = t0.layers[1];
+    if (weak.dead || weak.weight != 0 || t1.layers[1].dead || t1.layers[1].weight == 0) {
+      continue;
+    }
+    ++weak_found;
+    for (int a = 1; a < 128; a += 9) {
+      const oyx::LayerOut mixed = oyx::mix_layer(m, weak, t1.layers[1], a);
+      bool nonzero_row = false;
+      for (const auto& value : mixed.g) {
+        nonzero_row = nonzero_row || value.re != 0 || value.im != 0;
+      }
+      weak_wrong += (mixed.dead || !nonzero_row || mixed.weight == 0) ? 1 : 0;
+    }
+  }
+  check(weak_found > 0 && weak_wrong == 0, "live zero-weight layer mixed, not dead", weak_wrong, 0);
+  std::printf("  %d pairs with a live zero-weight layer\n", weak_found);
+
+  // Kill layer 0 of occasion 0 by a zero column, and a whole task by zero H and noise
+  int dead_wrong = 0;
+  for (int trial = 0; trial < 20; ++trial) {
+    oyx::Mat h0 = random_h(rng, m, n, 3000.0);
+    const oyx::Mat h1 = random_h(rng, m, n, 3000.0);
+    for (int r = 0; r < m; ++r) {
+      h0[r][0] = oyx::Cplx{0, 0};
+    }
+    const oyx::TaskOut t0 = oyx::run_task(m, n, 8, h0, 100);
+    const oyx::TaskOut t1 = oyx::run_task(m, n, 8, h1, 100);
+    const oyx::TaskOut empty = oyx::run_task(m, n, 8, oyx::Mat(m, std::vector<oyx::Cplx>(n, oyx::Cplx{0, 0})), 0);
+    dead_wrong += (t0.layers[0].dead && !t0.layers[1].dead && empty.singular) ? 0 : 1;
+    for (int a = 1; a < 128; a += 7) {
+      const std::vector<oyx::LayerOut> mixed = oyx::mix_layers(m, t0.layers, t1.layers, a);
+      dead_wrong += (mixed[0].dead && mixed[0].weight == 0 && mixed[0].x == 0 && !mixed[1].dead) ? 0 : 1;
+      for (const auto& layer : oyx::mix_layers(m, empty.layers, t1.layers, a)) {
+        dead_wrong += layer.dead && layer.weight == 0 ? 0 : 1;
+      }
+    }
+    dead_wrong += rows_equal(oyx::mix_layers(m, t0.layers, t1.layers, 128), t1.layers) ? 0 : 1;
+    dead_wrong += rows_equal(oyx::mix_layers(m, empty.layers, t1.layers, 128), t1.layers) ? 0 : 1;
+  }
+  check(dead_wrong == 0, "dead in one task zeroed for 0 < a < 128 only", dead_wrong, 0);
+}
+
+// Build a two-occasion descriptor of three PRBs
+void interp_desc(uint32_t desc[oyx::kDescWords], int m, int n, int qm, int s, int split, bool irc,
+                 const int* weights) {
+  const uint32_t words[16] = {0x0A5Cu,
+                              m | (n << 4) | (qm << 8) | (s << 12) | (1u << 16) | (irc ? 1u << 17 : 0u) |
+                                  (static_cast<uint32_t>(split) << 20),
+                              7u | (3u << 16),
+                              0x100000u, 0x400u, 0x200u, 0x200000u, 0x200u, 0x300000u, 0x8000u,
+                              0x400u, 0x400000u, 0x4000u, 0x400u, 0x500000u, 0x40u};
+  std::copy(words, words + 16, desc);
+  std::fill(desc + 16, desc + oyx::kDescWords, 0u);
+  if (weights != nullptr) {
+    desc[1] |= 1u << 18;
+    for (int sym = 0; sym < oyx::kMaxSym; ++sym) {
+      desc[16 + sym / 4] |= static_cast<uint32_t>(weights[sym] & 0xFF) << (8 * (sym % 4));
+    }
+  }
+}
+
+// Write noise words and covariance items that suit the fill pattern
+void interp_noise(std::map<uint32_t, uint8_t>& data, bool irc) {
+  for (uint32_t p = 0; p < 16; ++p) {
+    const uint32_t item = 0x200000u + p * 0x200u;
+    if (!irc) {
+      const uint32_t s2 = 0x00300000u + p * 0x20000u;
+      for (uint32_t byte = 0; byte < 4; ++byte) {
+        data[item + byte] = static_cast<uint8_t>(s2 >> (8 * byte));
+      }
+      continue;
+    }
+    for (int i = 0; i < 8; ++i) {
+      for (int j = 0; j <= i; ++j) {
+        const uint32_t entry = item + static_cast<uint32_t>(i * (i + 1) / 2 + j) * 8;
+        const int32_t re = i == j ? 0x01000000 + static_cast<int32_t>(p) * 0x10000 : 0x00200000 - (i + j) * 0x40000;
+        const int32_t im = i == j ? 0 : 0x00100000 * (i - j);
+        for (uint32_t byte = 0; byte < 4; ++byte) {
+          data[entry + byte] = static_cast<uint8_t>(static_cast<uint32_t>(re) >> (8 * byte));
+          data[entry + 4 + byte] = static_cast<uint8_t>(static_cast<uint32_t>(im) >> (8 * byte));
+        }
+      }
+    }
+  }
+}
+
+bool same_memory(const TestMem& a, const TestMem& b) { return a.data == b.data && a.writes == b.writes; }
+
+bool same_record(const oyx::Record& a, const oyx::Record& b) {
+  return a.tag == b.tag && a.status == b.status && a.fail_addr == b.fail_addr && a.re_count == b.re_count &&
+         a.sat_count == b.sat_count && a.singular_count == b.singular_count &&
+         a.floored_count == b.floored_count && a.irc_floored_count == b.irc_floored_count &&
+         a.irc_diag_count == b.irc_diag_count;
+}
+
+// Check INTERP jobs against SPLIT jobs and against the task functions
+void test_interp_jobs() {
+  std::printf("INTERP jobs\n");
+  const int shapes[][3] = {{2, 2, 4}, {3, 2, 6}, {4, 4, 8}, {8, 8, 8}, {1, 1, 2}, {5, 3, 4}};
+  int split_differ = 0;
+  int split_jobs = 0;
+  for (const auto& shape : shapes) {
+    for (int irc = 0; irc < 2; ++irc) {
+      const int s = 12;
+      for (int split : {1, 5, 11}) {
+        int weights[oyx::kMaxSym];
+        for (int sym = 0; sym < oyx::kMaxSym; ++sym) {
+          weights[sym] = sym >= s ? 255 : (sym < split ? 0 : 128);
+        }
+        uint32_t plain[oyx::kDescWords];
+        uint32_t mixed[oyx::kDescWords];
+        interp_desc(plain, shape[0], shape[1], shape[2], s, split, irc != 0, nullptr);
+        interp_desc(mixed, shape[0], shape[1], shape[2], s, split, irc != 0, weights);
+        TestMem plain_mem;
+        TestMem mixed_mem;
+        interp_noise(plain_mem.data, irc != 0);
+        interp_noise(mixed_mem.data, irc != 0);
+        const oyx::Record plain_rec = oyx::run_job(plain, plain_mem);
+        const oyx::Record mixed_rec = oyx::run_job(mixed, oyx::kDescWords, mixed_mem);
+        split_differ += (plain_rec.status == oyx::kStatusOk && same_record(plain_rec, mixed_rec) &&
+                         same_memory(plain_mem, mixed_mem))
+                            ? 0
+                            : 1;
+
+        // Leave SPLIT at 0 and 15 under INTERP
+        for (uint32_t field : {0u, 15u}) {
+          mixed[1] = (mixed[1] & ~(0xFu << 20)) | (field << 20);
+          TestMem again;
+          interp_noise(again.data, irc != 0);
+          split_differ += (same_record(plain_rec, oyx::run_job(mixed, oyx::kDescWords, again)) &&
+                           same_memory(plain_mem, again))
+                              ? 0
+                              : 1;
+        }
+        ++split_jobs;
+      }
+    }
+  }
+  check(split_differ == 0, "INTERP at 0 below SPLIT and 128 from it, bytes differing", split_differ, 0);
+  std::printf("  %d job pairs, MMSE and IRC\n", split_jobs);
+
+  // Rebuild a job with the slot weights from the task functions
+  const int slot[oyx::kMaxSym] = {0, 0, 14, 28, 43, 57, 71, 85, 100, 114, 128, 128, 0, 0};
+  int wrong = 0;
+  int dead_symbols = 0;
+  for (int irc = 0; irc < 2; ++irc) {
+    const int m = 4;
+    const int n = 3;
+    const int qm = 6;
+    const int s = 12;
+    uint32_t desc[oyx::kDescWords];
+    uint32_t plain[oyx::kDescWords];
+    interp_desc(desc, m, n, qm, s, 0, irc != 0, slot);
+    interp_desc(plain, m, n, qm, s, 6, irc != 0, nullptr);
+    TestMem mem;
+    TestMem plain_mem;
+    interp_noise(mem.data, irc != 0);
+    interp_noise(plain_mem.data, irc != 0);
+
+    // Kill layer 1 of PRB 8 in occasion 0 by a zero column
+    for (int r = 0; r < m; ++r) {
+      for (uint32_t byte = 0; byte < 4; ++byte) {
+        mem.data[0x100000u + 8 * 0x400u + (r * n + 1) * 4 + byte] = 0;
+      }
+    }
+    const TestMem input = mem;
+    oyx::JobTrace trace;
+    const oyx::Record rec = oyx::run_job(desc, oyx::kDescWords, mem, &trace);
+    const oyx::Record plain_rec = oyx::run_job(plain, plain_mem);
+    wrong += (rec.status == oyx::kStatusOk && rec.re_count == 3u * 12 * s &&
+              rec.floored_count == plain_rec.floored_count && trace.dead.size() == 6 &&
+              (trace.dead[2] & 2u) != 0 && (trace.dead[3] & 2u) == 0)
+                 ? 0
+                 : 1;
+    wrong += (mem.writes == 3 * s * 12 * n * qm + 3 * 2 * 2 * n &&
+              static_cast<int>(mem.written.size()) == mem.writes)
+                 ? 0
+                 : 1;
+
+    auto word = [&](uint32_t a) {
+      uint32_t value = 0;
+      for (uint32_t byte = 0; byte < 4; ++byte) {
+        auto it = input.data.find(a + byte);
+        value |= static_cast<uint32_t>(it == input.data.end() ? fill(a + byte) : it->second) << (8 * byte);
+      }
+      return value;
+    };
+    auto sample = [&](uint32_t a) {
+      const uint32_t w = word(a);
+      return oyx::Cplx{static_cast<int16_t>(w & 0xFFFFu), static_cast<int16_t>(w >> 16)};
+    };
+    for (uint32_t p = 7; p < 10; ++p) {
+      oyx::FactorOut factor{};
+      if (irc != 0) {
+        oyx::Mat r(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
+        for (int i = 0; i < m; ++i) {
+          for (int j = 0; j <= i; ++j) {
+            const uint32_t entry = 0x200000u + p * 0x200u + static_cast<uint32_t>(i * (i + 1) / 2 + j) * 8;
+            r[i][j] = oyx::Cplx{static_cast<int32_t>(word(entry)), static_cast<int32_t>(word(entry + 4))};
+          }
+        }
+        factor = oyx::wht_factor(m, r);
+      }
+      std::vector<oyx::LayerOut> tasks[2];
+      for (uint32_t o = 0; o < 2; ++o) {
+        oyx::Mat h(m, std::vector<oyx::Cplx>(n));
+        for (int r = 0; r < m; ++r) {
+          for (int c = 0; c < n; ++c) {
+            h[r][c] = sample(0x100000u + p * 0x400u + o * 0x200u + (r * n + c) * 4);
+          }
+        }
+        tasks[o] = irc != 0 ? oyx::run_irc_task(m, n, qm, factor, h).layers
+                            : oyx::run_task(m, n, qm, h, word(0x200000u + p * 0x200u)).layers;
+        for (int k = 0; k < n; ++k) {
+          const uint32_t a = 0x500000u + p * 0x40u + o * 16 + 2 * k;
+          wrong += static_cast<uint32_t>(mem.data[a] | (mem.data[a + 1] << 8)) != tasks[o][k].report ? 1 : 0;
+        }
+      }
+      for (int sym = 0; sym < s; ++sym) {
+        const std::vector<oyx::LayerOut> layers = oyx::mix_layers(m, tasks[0], tasks[1], slot[sym]);
+        for (int re = 0; re < 12; ++re) {
+          std::vector<oyx::Cplx> y(m);
+          for (int r = 0; r < m; ++r) {
+            y[r] = sample(0x300000u + sym * 0x8000u + p * 0x400u + (re * 4 + r) * 4);
+          }
+          for (int k = 0; k < n; ++k) {
+            int8_t llr[8];
+            oyx::demap(qm, oyx::equalize(m, layers[k], y), layers[k].wm, layers[k].we, llr, nullptr);
+            for (int b = 0; b < qm; ++b) {
+              const uint32_t a = 0x400000u + sym * 0x4000u + p * 0x400u + re * n * qm + k * qm + b;
+              wrong += static_cast<int8_t>(mem.data[a]) != llr[b] ? 1 : 0;
+              if (p == 8 && k == 1 && slot[sym] > 0 && slot[sym] < 128) {
+                dead_symbols += re == 0 && b == 0 ? 1 : 0;
+                wrong += mem.data[a] != 0 ? 1 : 0;
+              }
+            }
+          }
+        }
+      }
+    }
+  }
+  check(wrong == 0, "slot-weight job bytes differing from the task functions", wrong, 0);
+  check(dead_symbols == 2 * 8, "symbols zeroed for a layer dead in occasion 0", dead_symbols, 16);
+}
+
+// Check the INTERP rules and the weight words
+void test_interp_desc() {
+  std::printf("INTERP descriptor rules\n");
+  int weights[oyx::kMaxSym];
+  for (int sym = 0; sym < oyx::kMaxSym; ++sym) {
+    weights[sym] = 9 * sym;
+  }
+  uint32_t base[oyx::kDescWords];
+  interp_desc(base, 2, 2, 4, 10, 3, false, weights);
+  int wrong = oyx::check_desc(base, oyx::kDescWords) ? 0 : 1;
+
+  // Decode the example weight words
+  const uint32_t example[4] = {0x1C0E0000u, 0x5547392Bu, 0x80807264u, 0u};
+  const int expect[12] = {0, 0, 14, 28, 43, 57, 71, 85, 100, 114, 128, 128};
+  std::copy(example, example + 4, base + 16);
+  const oyx::Desc decoded = oyx::decode_desc(base, oyx::kDescWords);
+  for (int sym = 0; sym < 12; ++sym) {
+    wrong += decoded.weight[sym] != expect[sym] ? 1 : 0;
+  }
+  wrong += decoded.interp ? 0 : 1;
+  check(wrong == 0, "INTERP descriptor and example weight words decoded", wrong, 0);
+
+  // Refuse the invalid cases without touching memory
+  int missed = 0;
+  auto refused = [&](const uint32_t* desc) {
+    TestMem untouched;
+    const oyx::Record rec = oyx::run_job(desc, oyx::kDescWords, untouched);
+    return !oyx::check_desc(desc, oyx::kDescWords) && rec.status == oyx::kStatusInvalidDescriptor &&
+           rec.re_count == 0 && untouched.reads == 0 && untouched.writes == 0;
+  };
+  uint32_t bad[oyx::kDescWords];
+  interp_desc(bad, 2, 2, 4, 10, 3, false, weights);
+  bad[1] &= ~(1u << 16);
+  missed += refused(bad) ? 0 : 1;
+  bad[1] &= ~(0xFu << 20);
+  missed += refused(bad) ? 0 : 1;
+  for (int sym = 0; sym < 10; ++sym) {
+    for (int value : {129, 200, 255}) {
+      int high[oyx::kMaxSym];
+      std::copy(weights, weights + oyx::kMaxSym, high);
+      high[sym] = value;
+      interp_desc(bad, 2, 2, 4, 10, 3, false, high);
+      missed += refused(bad) ? 0 : 1;
+    }
+  }
+  check(missed == 0, "INTERP rules not enforced", missed, 0);
+
+  // Accept weights beyond S, any SPLIT, the reserved half of word 19 and weights without INTERP
+  int rejected = 0;
+  for (int sym = 10; sym < oyx::kMaxSym; ++sym) {
+    int high[oyx::kMaxSym];
+    std::copy(weights, weights + oyx::kMaxSym, high);
+    high[sym] = 255;
+    uint32_t desc[oyx::kDescWords];
+    interp_desc(desc, 2, 2, 4, 10, 3, false, high);
+    rejected += oyx::check_desc(desc, oyx::kDescWords) ? 0 : 1;
+  }
+  for (uint32_t split : {0u, 9u, 10u, 15u}) {
+    uint32_t desc[oyx::kDescWords];
+    interp_desc(desc, 2, 2, 4, 10, 3, false, weights);
+    desc[1] = (desc[1] & ~(0xFu << 20)) | (split << 20);
+    rejected += oyx::check_desc(desc, oyx::kDescWords) ? 0 : 1;
+  }
+  {
+    int full[oyx::kMaxSym];
+    std::fill(full, full + oyx::kMaxSym, 128);
+    uint32_t desc[oyx::kDescWords];
+    interp_desc(desc, 2, 2, 4, 14, 3, false, full);
+    desc[19] |= 0xFFFF0000u;
+    rejected += oyx::check_desc(desc, oyx::kDescWords) ? 0 : 1;
+  }
+  uint32_t plain[oyx::kDescWords];
+  interp_desc(plain, 2, 2, 4, 10, 3, false, nullptr);
+  std::fill(plain + 16, plain + oyx::kDescWords, 0xFFFFFFFFu);
+  rejected += oyx::check_desc(plain, oyx::kDescWords) ? 0 : 1;
+  check(rejected == 0, "valid INTERP-related descriptors refused", rejected, 0);
+
+  // Run without INTERP, where words 16 to 19 change nothing, and through 16 words
+  int differ = 0;
+  for (int irc = 0; irc < 2; ++irc) {
+    uint32_t zero[oyx::kDescWords];
+    interp_desc(zero, 3, 2, 4, 4, 2, irc != 0, nullptr);
+    std::copy(zero, zero + oyx::kDescWords, plain);
+    std::fill(plain + 16, plain + oyx::kDescWords, 0xFFFFFFFFu);
+    TestMem zero_mem;
+    TestMem plain_mem;
+    TestMem short_mem;
+    interp_noise(zero_mem.data, irc != 0);
+    interp_noise(plain_mem.data, irc != 0);
+    interp_noise(short_mem.data, irc != 0);
+    const oyx::Record zero_rec = oyx::run_job(zero, oyx::kDescWords, zero_mem);
+    const oyx::Record plain_rec = oyx::run_job(plain, oyx::kDescWords, plain_mem);
+    const oyx::Record short_rec = oyx::run_job(plain, short_mem);
+    differ += (same_record(zero_rec, plain_rec) && same_memory(zero_mem, plain_mem)) ? 0 : 1;
+    differ += (same_record(zero_rec, short_rec) && same_memory(zero_mem, short_mem)) ? 0 : 1;
+
+    // Run INTERP at weight 0 through 16 and 20 words
+    int none[oyx::kMaxSym] = {};
+    interp_desc(zero, 3, 2, 4, 4, 2, irc != 0, none);
+    TestMem long_mem;
+    TestMem cut_mem;
+    interp_noise(long_mem.data, irc != 0);
+    interp_noise(cut_mem.data, irc != 0);
+    differ += (same_record(oyx::run_job(zero, oyx::kDescWords, long_mem), oyx::run_job(zero, cut_mem)) &&
+               same_memory(long_mem, cut_mem))
+                  ? 0
+                  : 1;
+  }
+  check(differ == 0, "jobs changed by unused weight words or by the word count", differ, 0);
+}
+
 }  // namespace
 
 int main() {
@@ -1181,6 +1910,11 @@ int main() {
   test_irc_modes();
   test_irc_limits();
   test_irc_job();
+  test_interp_mix();
+  test_interp_float();
+  test_interp_layers();
+  test_interp_jobs();
+  test_interp_desc();
   std::printf("selftest: %d checks, %d failed\n", g_checks, g_failures);
   return g_failures == 0 ? 0 : 1;
 }
