@@ -112,14 +112,17 @@ def sqrt_mmse(h, s2):
 
 
 def maxlog_llr(x, sinr, qm):
-    """Max-log LLRs in natural-log units, positive for bit 0; x is RE x N."""
+    """Max-log LLRs in natural-log units, positive for bit 0.
+
+    x is RE x N, or any shape ending in N, and sinr broadcasts against it.
+    """
     bits, points = constellation(qm)
     dist = np.abs(x[..., None] - points[None, None, :]) ** 2
     llr = np.empty(x.shape + (qm,))
     for b in range(qm):
         d0 = np.min(np.where(bits[:, b] == 0, dist, np.inf), axis=-1)
         d1 = np.min(np.where(bits[:, b] == 1, dist, np.inf), axis=-1)
-        llr[..., b] = (d1 - d0) * sinr[None, :]
+        llr[..., b] = (d1 - d0) * sinr
     return llr
 
 
@@ -327,3 +330,205 @@ def interference_set(count, num_re, seed=IRC_SEED):
             snr_db = rng.uniform(abs(step_db), 30.0)
         yield index, interference_prb(rng, m, n, qm, snr_db, num_re, occasions, streams, inr_db,
                                       rho_rx, rho_tx, rho_interferer, estimated, step_db)
+
+
+# Channel set changing within the slot, 30 kHz subcarrier spacing
+INTERP_SEED = 2047
+INTERP_SHAPES = [(4, 4), (8, 8), (2, 2), (3, 3), (8, 4), (4, 2), (1, 1), (2, 1), (5, 3), (7, 7),
+                 (8, 2), (6, 6)]
+INTERP_CORRELATIONS = [(0.0, 0.0), (0.5, 0.5), (0.9, 0.9), (0.9, 0.5)]
+DOPPLER_HZ = [0.0, 100.0, 200.0, 300.0, 400.0, 500.0]
+SLOT_SECONDS = 0.5e-3
+SLOT_SYMBOLS = 14
+DMRS_SYMBOLS = (2, 11)
+DATA_SYMBOLS = (0, 1, 3, 4, 5, 6, 7, 8, 9, 10, 12, 13)
+RE_PER_SYMBOL = 2
+SINUSOIDS = 16
+WEIGHT_ONE = 128
+
+# A type 1 DMRS gives each layer 6 REs of a PRB to estimate H from
+ESTIMATE_RES = 6
+
+
+def interp_weights(dmrs=DMRS_SYMBOLS, data=DATA_SYMBOLS):
+    """WEIGHT[s] of each data symbol, rounded half up and limited to 0 to 128."""
+    t0, t1 = dmrs
+    return np.array([min(max(int(np.floor(WEIGHT_ONE * (t - t0) / (t1 - t0) + 0.5)), 0), WEIGHT_ONE)
+                     for t in data])
+
+
+def weight_words(weights):
+    """Descriptor words 16 to 19 holding WEIGHT[0] to WEIGHT[13]."""
+    words = [0, 0, 0, 0]
+    for s, weight in enumerate(weights):
+        words[s // 4] |= int(weight) << (8 * (s % 4))
+    return words
+
+
+def nearest_split(weights):
+    """SPLIT that gives every data symbol the filter of its nearer occasion."""
+    return int(np.sum(np.asarray(weights) < WEIGHT_ONE // 2))
+
+
+def jakes_taps(rng, shape, doppler_hz, times):
+    """Unit-power Rayleigh taps that change in time, one sum of sinusoids per tap.
+
+    Each tap sums SINUSOIDS paths with equally spaced arrival angles turned by
+    a random offset, and random phases, so that its autocorrelation follows
+    J0(2 pi fd tau). Returns an array of len(times) x shape.
+    """
+    offset = rng.uniform(0.0, 2 * np.pi / SINUSOIDS, shape + (1,))
+    angles = 2 * np.pi * np.arange(SINUSOIDS) / SINUSOIDS + offset
+    phases = rng.uniform(0.0, 2 * np.pi, shape + (SINUSOIDS,))
+    shifts = 2 * np.pi * doppler_hz * np.cos(angles)
+    arg = shifts[None, ...] * np.asarray(times).reshape((-1,) + (1,) * (len(shape) + 1)) + phases[None, ...]
+    return np.sum(np.exp(1j * arg), axis=-1) / np.sqrt(SINUSOIDS)
+
+
+def doppler_prb(rng, m, n, qm, snr_db, doppler_hz, rho_rx, rho_tx, estimated, streams=0, inr_db=(),
+                rho_interferer=0.0):
+    """One PRB of a slot whose channel changes between the symbols, in the integer scale.
+
+    H at the two occasions is exact or estimated from ESTIMATE_RES REs of the
+    disturbance. With streams > 0 the PRB is an IRC PRB: interferers with a
+    fixed channel add to the noise, and R is exact or estimated from
+    RESIDUAL_SAMPLES samples, like H.
+    """
+    noise_var = 10 ** (-snr_db / 10)
+    times = np.arange(SLOT_SYMBOLS) * SLOT_SECONDS / SLOT_SYMBOLS
+    white = jakes_taps(rng, (m, n), doppler_hz, times)
+    channels = sqrtm_psd(exp_corr(m, rho_rx)) @ white @ sqrtm_psd(exp_corr(n, rho_tx))
+
+    interferer = np.zeros((m, 0), dtype=complex)
+    if streams:
+        interferer = make_channel(rng, m, streams, rho_interferer, 0.0)
+        interferer = interferer * np.sqrt(noise_var * 10 ** (np.asarray(inr_db) / 10))[None, :]
+
+    def disturbance(count):
+        symbols = rng.standard_normal((count, streams)) + 1j * rng.standard_normal((count, streams))
+        noise = rng.standard_normal((count, m)) + 1j * rng.standard_normal((count, m))
+        return (symbols @ interferer.T + noise * np.sqrt(noise_var)) / np.sqrt(2)
+
+    # Channel at the occasions, exact or estimated
+    h_occ = [channels[t] for t in DMRS_SYMBOLS]
+    if estimated:
+        h_occ = [h + np.mean(disturbance(ESTIMATE_RES * n).reshape(n, ESTIMATE_RES, m), axis=1).T
+                 for h in h_occ]
+
+    # Data symbols
+    bits, points = constellation(qm)
+    codes = rng.integers(0, 1 << qm, size=(len(DATA_SYMBOLS), RE_PER_SYMBOL, n))
+    y = np.stack([points[codes[s]] @ channels[t].T + disturbance(RE_PER_SYMBOL)
+                  for s, t in enumerate(DATA_SYMBOLS)])
+
+    # Covariance of the disturbance
+    r = None
+    if streams:
+        if estimated:
+            residual = disturbance(RESIDUAL_SAMPLES)
+            r = residual.T @ residual.conj() / RESIDUAL_SAMPLES
+        else:
+            r = interferer @ interferer.conj().T + noise_var * np.eye(m)
+
+    # Common scale from the mean received power over the slot
+    rx_power = np.mean(np.sum(np.abs(channels[list(DATA_SYMBOLS)]) ** 2, axis=2))
+    rx_power += np.mean(np.real(np.diag(interferer @ interferer.conj().T))) if streams else 0.0
+    rx_power += noise_var
+    scale = Y_RMS / np.sqrt(rx_power / 2)
+    clipped = 0
+    h_int = []
+    for h in h_occ:
+        values, count = quantize(h * scale)
+        h_int.append(values)
+        clipped += count
+    y_int, count = quantize(y * scale)
+    clipped += count
+    prb = {
+        "h": h_int,
+        "y": y_int,
+        "s2": int(min(max(round(noise_var * scale**2), 0), 2**32 - 1)),
+        "r": None,
+        "codes": codes,
+        "points": points[codes],
+        "bits": bits[codes],
+        "clipped": clipped,
+        "cov_clipped": 0,
+        "m": m,
+        "n": n,
+        "qm": qm,
+        "snr_db": snr_db,
+        "doppler_hz": doppler_hz,
+        "rho": (rho_rx, rho_tx),
+        "estimated": estimated,
+        "streams": streams,
+        "inr_db": list(inr_db),
+        "rho_interferer": rho_interferer,
+    }
+    if streams:
+        prb["r"], prb["cov_clipped"] = quantize_cov(r * scale**2)
+    return prb
+
+
+def doppler_set(count, seed=INTERP_SEED, irc_share=0.25):
+    """The interpolation channel set: yields (index, PRB) on the fixed seed.
+
+    Doppler, shape, correlation and the kind of H cycle with the index, so
+    every Doppler value gets the same mix. About irc_share of the PRBs carry
+    one or two interferers at -10 to 20 dB INR and are detected by IRC.
+    """
+    for index in range(count):
+        rng = np.random.default_rng([seed, index])
+        doppler_hz = DOPPLER_HZ[index % len(DOPPLER_HZ)]
+        m, n = INTERP_SHAPES[(index // len(DOPPLER_HZ)) % len(INTERP_SHAPES)]
+        block = len(DOPPLER_HZ) * len(INTERP_SHAPES)
+        rho_rx, rho_tx = INTERP_CORRELATIONS[(index // block) % len(INTERP_CORRELATIONS)]
+        estimated = bool((index // (block * len(INTERP_CORRELATIONS))) % 2)
+        qm = int(rng.choice([2, 4, 6, 8]))
+        snr_db = rng.uniform(0.0, 30.0)
+        streams = 0
+        inr_db = ()
+        rho_interferer = 0.0
+        if rng.random() < irc_share:
+            streams = int(rng.integers(1, 3))
+            inr_db = rng.uniform(-10.0, 20.0, streams)
+            rho_interferer = float(rng.choice(IRC_CORRELATIONS))
+        yield index, doppler_prb(rng, m, n, qm, snr_db, doppler_hz, rho_rx, rho_tx, estimated, streams,
+                                 inr_db, rho_interferer)
+
+
+def occasion_filter(h, s2, r=None):
+    """Unbiased filter, MSE and SINR of one occasion: MMSE on s2, or IRC on the full R."""
+    if r is None:
+        return mmse(h, float(s2))
+    return irc(h, r)
+
+
+def interp_reference(prb, weights, dead):
+    """Float detection of a PRB with the filters and SINRs of its occasions mixed per symbol.
+
+    dead holds the model's dead flags per occasion and layer. A layer dead in
+    either occasion is zeroed in symbols with 0 < a < 128, and one dead in the
+    chosen occasion where a is 0 or 128. Returns x (symbols x RE x N), the
+    mixed SINR (symbols x N), the zeroed layer-symbols (symbols x N) and the
+    per-occasion filters and SINRs.
+    """
+    r = None if prb["r"] is None else cov_full(prb["r"], prb["m"])
+    filters = []
+    sinrs = []
+    for h in prb["h"]:
+        g, _, sinr = occasion_filter(h, prb["s2"], r)
+        filters.append(g)
+        sinrs.append(sinr)
+    share = np.asarray(weights, dtype=float)[:, None] / WEIGHT_ONE
+    g_mix = (1 - share)[..., None] * filters[0][None] + share[..., None] * filters[1][None]
+    sinr_mix = (1 - share) * sinrs[0][None, :] + share * sinrs[1][None, :]
+
+    # Dead-layer rule
+    dead = np.asarray(dead, dtype=bool)
+    a = np.asarray(weights)[:, None]
+    zeroed = np.where(a == 0, dead[0][None, :],
+                      np.where(a == WEIGHT_ONE, dead[1][None, :], dead[0][None, :] | dead[1][None, :]))
+    g_mix = np.where(zeroed[..., None], 0.0, g_mix)
+    sinr_mix = np.where(zeroed, 0.0, sinr_mix)
+    x = np.einsum("snm,srm->srn", g_mix, prb["y"])
+    return x, sinr_mix, zeroed, filters, sinrs
