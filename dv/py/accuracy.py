@@ -424,6 +424,208 @@ def irc_part(args):
     return misses
 
 
+def interp_split(prb, split):
+    """Model detection with the filter of one occasion per symbol, as a SPLIT job gives it."""
+    m, n, qm = prb["m"], prb["n"], prb["qm"]
+    y = prb["y"]
+    parts = [y[:split].reshape(-1, m), y[split:].reshape(-1, m)]
+    x = []
+    for t in range(2):
+        if not parts[t].size:
+            continue
+        if prb["r"] is None:
+            out = oyx_model.run_task(prb["h"][t], prb["s2"], qm, parts[t])
+            x.append(out["x"])
+        else:
+            out = oyx_model.run_irc_prb(prb["r"], [prb["h"][t]], qm, [parts[t]])
+            x.append(out["x"][0])
+    return np.concatenate(x).reshape(y.shape[0], y.shape[1], n)
+
+
+def interp_part(args):
+    """Filter interpolation on channels that change within the slot, against the float mix."""
+    weights = reference.interp_weights()
+    split = reference.nearest_split(weights)
+    split_weights = np.where(np.arange(len(weights)) < split, 0, reference.WEIGHT_ONE)
+    words = reference.weight_words(weights)
+    print(f"\naccuracy INTERP: {args.interp_channels} PRBs of the Doppler channel set, seed "
+          f"{args.interp_seed}, {reference.RE_PER_SYMBOL} REs in each of {len(weights)} data symbols")
+    print(f"DMRS at slot symbols {reference.DMRS_SYMBOLS[0]} and {reference.DMRS_SYMBOLS[1]}, weights "
+          f"{' '.join(str(value) for value in weights)} (words 16 to 19 "
+          f"{' '.join(f'0x{word:08X}' for word in words)}), nearest occasion SPLIT {split}")
+    print(f"Doppler {', '.join(f'{value:.0f}' for value in reference.DOPPLER_HZ)} Hz, "
+          f"{reference.SINUSOIDS} sinusoids per tap, symbol {1e6 * reference.SLOT_SECONDS / reference.SLOT_SYMBOLS:.1f} us, "
+          f"H exact or estimated from {reference.ESTIMATE_RES} REs")
+    start = time.monotonic()
+    misses = []
+    inner = (weights > 0) & (weights < reference.WEIGHT_ONE)
+
+    sq_err = []
+    groups = {}
+    channel_err = []
+    sign_total = 0
+    sign_agree = 0
+    sign_misses = []
+    zero_lost = 0
+    rule_zeroed = 0
+    one_sided = 0
+    dead_layers = 0
+    rule_mismatch = 0
+    split_mismatch = 0
+    static_differ = []
+    static_count = 0
+    clipped = 0
+    cov_clipped = 0
+    saturated_x = 0
+    modes = {}
+    # Error against the sent symbols at 20 to 30 dB: [Doppler][kind] -> four lists
+    sent = {}
+
+    def group(name, err):
+        groups.setdefault(name, []).append(err.reshape(-1))
+
+    for index, prb in reference.doppler_set(args.interp_channels, args.interp_seed):
+        m, n, qm = prb["m"], prb["n"], prb["qm"]
+        out = oyx_model.run_interp_prb(prb["h"], qm, weights, prb["y"], prb["s2"], prb["r"])
+        x_ref, sinr_mix, zeroed, _, _ = reference.interp_reference(prb, weights, out["dead"])
+        x_model = out["x"] / 256.0
+        clipped += prb["clipped"]
+        cov_clipped += prb["cov_clipped"]
+        kind = "MMSE" if prb["r"] is None else "IRC"
+        if out["mode"] is not None:
+            modes[out["mode"]] = modes.get(out["mode"], 0) + 1
+        h_kind = "estimated H" if prb["estimated"] else "exact H"
+
+        # Compare the equalized symbols
+        err = np.abs(x_model - x_ref) ** 2
+        sq_err.append(err.reshape(-1))
+        channel_err.append((float(np.mean(err)), index, prb))
+        group(f"{prb['doppler_hz']:.0f} Hz", err)
+        group(h_kind, err)
+        group(kind, err)
+        group(f"M = {m}", err)
+        saturated_x += int(np.sum(np.abs(out["x"].real) >= 32767) + np.sum(np.abs(out["x"].imag) >= 32767))
+
+        # Compare LLR signs on the mixed float weight
+        llr_ref = reference.maxlog_llr(x_ref, sinr_mix[:, None, :], qm)
+        llr_model = out["llr"].astype(float)
+        used = np.abs(llr_ref) > 1
+        agree = (np.sign(llr_model) == np.sign(llr_ref)) & used
+        sign_total += int(np.sum(used))
+        sign_agree += int(np.sum(agree))
+        for pos in zip(*np.nonzero(used & ~agree)):
+            sign_misses.append((abs(llr_ref[pos]), index, pos, llr_ref[pos], llr_model[pos]))
+        zero_lost += int(np.sum((llr_model == 0) & (np.abs(llr_ref) * LLR_UNITS >= 1.0)))
+
+        # Count the dead-layer rule where the mix applies it
+        dead = out["dead"]
+        dead_layers += int(np.sum(dead))
+        rule_zeroed += int(np.sum(zeroed[inner]))
+        one_sided += int(np.sum(zeroed[inner] & (dead[0] != dead[1])[None, :]))
+        rule_mismatch += int(np.sum(zeroed != out["mixed_dead"]))
+        rule_mismatch += int(np.sum(out["x"][np.broadcast_to(zeroed[:, None, :], out["x"].shape)] != 0))
+
+        # Compare weights of 0 and 128 with SPLIT
+        x_split = interp_split(prb, split)
+        step = oyx_model.run_interp_prb(prb["h"], qm, split_weights, prb["y"], prb["s2"], prb["r"])
+        split_mismatch += int(np.any(step["x"] != x_split))
+        if prb["doppler_hz"] == 0.0 and not prb["estimated"]:
+            static_count += 1
+            if np.any(out["x"] != x_split):
+                static_differ.append(index)
+
+        # Measure the error against the sent symbols
+        if 20.0 <= prb["snr_db"] <= 30.0:
+            x_float_split, _, _, _, _ = reference.interp_reference(prb, split_weights, dead)
+            entry = sent.setdefault(prb["doppler_hz"], {}).setdefault(h_kind, [[], [], [], []])
+            for slot, values in enumerate((x_model, x_split / 256.0, x_ref, x_float_split)):
+                entry[slot].append((np.abs(values - prb["points"]) ** 2).reshape(-1))
+
+        if (index + 1) % 500 == 0:
+            print(f"  {index + 1} PRBs done")
+
+    kinds = ", ".join(f"{name} {len(groups.get(name, []))}" for name in ("MMSE", "IRC"))
+    print(f"{kinds} PRBs; IRC modes " + ", ".join(f"{name} {count}" for name, count in sorted(modes.items()))
+          + f"; clipped 16-bit parts {clipped}, clipped covariance parts {cov_clipped}")
+
+    # Report dead layers
+    print(f"dead layers in the tasks: {dead_layers}; layer-symbols zeroed by the dead-layer rule of the "
+          f"mix: {rule_zeroed}, of which {one_sided} live in one occasion")
+    print(f"    layer-symbols where the model and the reference apply the rule differently: "
+          f"{rule_mismatch} (target 0)")
+    if rule_mismatch:
+        misses.append("INTERP dead-layer rule")
+
+    # Figure (a)
+    mean_err_db = 10 * np.log10(np.mean(np.concatenate(sq_err)))
+    ok_a = mean_err_db <= TARGET_ERROR_DB
+    print(f"(a) INTERP mean equalized-symbol error {mean_err_db:.1f} dB of Es over {len(sq_err)} PRBs, "
+          f"target <= {TARGET_ERROR_DB} dB: {'pass' if ok_a else 'MISS'}")
+    for name in sorted(groups):
+        values = np.concatenate(groups[name])
+        print(f"    {name}: {10 * np.log10(np.mean(values)):.1f} dB over {len(groups[name])} PRBs")
+    print(f"    saturated parts of x: {saturated_x}")
+    print("    worst PRBs:")
+    for err, index, prb in sorted(channel_err, key=lambda item: -item[0])[:5]:
+        print(f"    PRB {index}: {10 * np.log10(err):.1f} dB, {prb['m']}x{prb['n']} qm {prb['qm']} "
+              f"snr {prb['snr_db']:.1f} dB {prb['doppler_hz']:.0f} Hz rho {prb['rho']} "
+              f"{'estimated' if prb['estimated'] else 'exact'} H"
+              + (f", {prb['streams']} interferers" if prb["streams"] else ""))
+    if not ok_a:
+        misses.append("INTERP (a) symbol error")
+
+    # Figure (b)
+    rate = sign_agree / max(sign_total, 1)
+    ok_b = rate >= TARGET_SIGN_AGREEMENT and sign_total > 0
+    print(f"(b) INTERP LLR sign agreement {100 * rate:.4f}% of {sign_total} bits with |LLR| > 1, "
+          f"target >= {100 * TARGET_SIGN_AGREEMENT:.1f}%: {'pass' if ok_b else 'MISS'}")
+    print(f"    {sign_total - sign_agree} disagreements; largest float LLRs among them:")
+    for magnitude, index, pos, ref, got in sorted(sign_misses, key=lambda item: -item[0])[:5]:
+        print(f"    PRB {index} symbol {pos[0]} RE {pos[1]} layer {pos[2]} bit {pos[3]}: float {ref:.2f}, "
+              f"model {got:.0f}")
+    print(f"    LLRs output as zero whose float LLR is at least 1 unit: {zero_lost} (information)")
+    if not ok_b:
+        misses.append("INTERP (b) LLR signs")
+
+    # Compare interpolation with the nearest occasion
+    print(f"weights 0 and 128 against the SPLIT {split} detection: {split_mismatch} PRBs differ (target 0)")
+    if split_mismatch:
+        misses.append("INTERP weights 0 and 128 against SPLIT")
+    print("(e) error against the sent symbols at 20 to 30 dB SNR, dB of Es, model and float")
+    print(f"    {'Doppler':>8} {'H':<12} {'PRBs':>5} {'INTERP':>8} {'SPLIT':>8} {'float INTERP':>13} "
+          f"{'float SPLIT':>12}")
+    ok_e = True
+    for doppler in sorted(sent):
+        rows = [(h_kind, sent[doppler][h_kind]) for h_kind in ("exact H", "estimated H")
+                if h_kind in sent[doppler]]
+        pooled = [sum((entry[slot] for _, entry in rows), []) for slot in range(4)]
+        for h_kind, entry in rows + [("both", pooled)]:
+            figures = [10 * np.log10(np.mean(np.concatenate(values))) for values in entry]
+            verdict = ""
+            if h_kind == "both" and doppler > 0:
+                lower = figures[0] < figures[1]
+                verdict = "lower" if lower else "NOT LOWER"
+                ok_e &= lower
+            print(f"    {doppler:>6.0f} Hz {h_kind:<12} {len(entry[0]):>5} {figures[0]:>8.2f} "
+                  f"{figures[1]:>8.2f} {figures[2]:>13.2f} {figures[3]:>12.2f}  {verdict}")
+    missing = [value for value in reference.DOPPLER_HZ if value > 0 and value not in sent]
+    ok_e &= not missing
+    print(f"    at every nonzero Doppler value INTERP must be lower than SPLIT: {'pass' if ok_e else 'MISS'}"
+          + (f" (no PRB at {missing} Hz)" if missing else ""))
+    if not ok_e:
+        misses.append("INTERP (e) against SPLIT")
+    ok_static = static_count > 0 and not static_differ
+    print(f"    at 0 Hz with exact H INTERP must equal SPLIT: {len(static_differ)} of {static_count} PRBs "
+          f"differ: {'pass' if ok_static else 'MISS'}")
+    if static_differ:
+        print(f"    differing PRBs: {static_differ[:10]}")
+    if not ok_static:
+        misses.append("INTERP (e) equality at 0 Hz")
+
+    print(f"accuracy INTERP: {time.monotonic() - start:.1f} s")
+    return misses
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--channels", type=int, default=2000)
@@ -431,10 +633,22 @@ def main():
     parser.add_argument("--spread-channels", type=int, default=500)
     parser.add_argument("--irc-channels", type=int, default=2000)
     parser.add_argument("--irc-seed", type=int, default=reference.IRC_SEED)
+    parser.add_argument("--interp-channels", type=int, default=2000)
+    parser.add_argument("--interp-seed", type=int, default=reference.INTERP_SEED)
+    parser.add_argument("--parts", default="mmse,irc,interp",
+                        help="comma-separated parts to run: mmse, irc, interp")
     args = parser.parse_args()
+    parts = set(args.parts.split(","))
 
-    misses, known_zero, lost = mmse_part(args)
-    misses += irc_part(args)
+    misses = []
+    known_zero = False
+    lost = 0
+    if "mmse" in parts:
+        misses, known_zero, lost = mmse_part(args)
+    if "irc" in parts:
+        misses += irc_part(args)
+    if "interp" in parts:
+        misses += interp_part(args)
 
     if misses:
         print("accuracy: MISS on " + ", ".join(misses))

@@ -13,6 +13,7 @@ CASES = pathlib.Path(__file__).resolve().parent.parent / "tests" / "cases" / "co
 MSE_BOUND = 1e-3
 ERROR_BOUND_DB = -40.0
 X_LIMIT = 128.0
+TARGET_SIGNS = 0.999
 
 # Known corner figures: worst layer x error of a task, in dB of Es, and its bound
 KNOWN_FIGURES = [
@@ -317,6 +318,127 @@ def irc_corners():
     return failures
 
 
+INTERP_CORNER_SEED = 4073
+INTERP_RE = 4
+
+
+def _interp_prb(name, rng, h_pair, s2, noise_std, qm, dead):
+    """One INTERP corner PRB; each data symbol sees the channel the weights interpolate."""
+    m, n = h_pair[0].shape
+    share = reference.interp_weights()[:, None, None] / reference.WEIGHT_ONE
+    channels = (1 - share) * h_pair[0][None] + share * h_pair[1][None]
+    _, points = reference.constellation(qm)
+    codes = rng.integers(0, 1 << qm, size=(len(share), INTERP_RE, n))
+    noise = rng.standard_normal((len(share), INTERP_RE, m)) + 1j * rng.standard_normal((len(share), INTERP_RE, m))
+    y = np.einsum("srn,smn->srm", points[codes], channels) + noise * noise_std / np.sqrt(2)
+    return {
+        "name": name,
+        "m": m,
+        "n": n,
+        "qm": qm,
+        "h": [reference.quantize(h)[0] for h in h_pair],
+        "y": reference.quantize(y)[0],
+        "s2": s2,
+        "r": None,
+        "dead": np.array(dead, dtype=bool),
+    }
+
+
+def interp_corner_prbs():
+    """INTERP corner PRBs on fixed seeds: a singular occasion, and a weak live layer at weight 0."""
+    cases = []
+
+    def rng_of(index):
+        return np.random.default_rng([INTERP_CORNER_SEED, index])
+
+    # Make one occasion singular, so every layer is dead in it
+    rng = rng_of(0)
+    h = reference.make_channel(rng, 4, 4) * 2048.0
+    cases.append(_interp_prb("singular_occasion_1_4x4", rng, [h, np.zeros((4, 4))], 0, 4.0, 4,
+                             [[False] * 4, [True] * 4]))
+    rng = rng_of(1)
+    h = reference.make_channel(rng, 2, 2) * 4096.0
+    cases.append(_interp_prb("singular_occasion_0_2x2", rng, [np.zeros((2, 2)), h], 0, 4.0, 2,
+                             [[True] * 2, [False] * 2]))
+
+    # Put layer 3 near -36 dB SINR in occasion 0 and near +6 dB in occasion 1
+    rng = rng_of(2)
+    s2 = 900000
+    h0 = reference.make_channel(rng, 8, 8) * 3000.0
+    h1 = reference.make_channel(rng, 8, 8) * 3000.0
+    h0[:, 3] *= np.sqrt(s2 * 10 ** -3.6 / np.sum(np.abs(h0[:, 3]) ** 2))
+    h1[:, 3] *= np.sqrt(s2 * 10 ** 0.9 / np.sum(np.abs(h1[:, 3]) ** 2))
+    cases.append(_interp_prb("weak_layer_at_weight_0_8x8", rng, [h0, h1], s2, np.sqrt(s2), 8,
+                             [[False] * 8, [False] * 8]))
+    return cases
+
+
+def interp_corners():
+    """Run the INTERP corners against the float mix at the floored noise; returns the failure count."""
+    weights = reference.interp_weights()
+    inner = (weights > 0) & (weights < reference.WEIGHT_ONE)
+    print(f"\ncorners INTERP: model against the float mix at the floored noise, seed "
+          f"{INTERP_CORNER_SEED}, {INTERP_RE} REs per symbol, weights {' '.join(str(w) for w in weights)}")
+    failures = 0
+    loose = []
+    for prb in interp_corner_prbs():
+        m, n, qm = prb["m"], prb["n"], prb["qm"]
+        out = oyx_model.run_interp_prb(prb["h"], qm, weights, prb["y"], prb["s2"])
+        noise = [floored_noise(h, prb["s2"]) for h in prb["h"]]
+        x_ref, sinr_mix, zeroed, _, sinrs = reference.interp_reference(prb, weights, out["dead"], noise)
+        x_model = out["x"] / 256.0
+        checks = [("dead flags", np.array_equal(out["dead"], prb["dead"]))]
+        mask = np.broadcast_to(zeroed[:, None, :], out["x"].shape)
+        quiet = not np.any(out["x"][mask]) and not np.any(out["llr"][mask])
+        checks.append(("dead-layer rule", np.array_equal(out["mixed_dead"], zeroed) and quiet))
+        print(f"{prb['name']}: {m}x{n}, singular {out['singular']}, floored {out['floored']}, dead layers "
+              f"{int(np.sum(out['dead'][0]))} and {int(np.sum(out['dead'][1]))}, layer-symbols zeroed by "
+              f"the rule {int(np.sum(zeroed[inner]))}, x and LLRs of zeroed layers zero: {quiet}")
+
+        # Compare live layers with the float mix
+        llr_ref = reference.maxlog_llr(x_ref, sinr_mix[:, None, :], qm)
+        used = np.abs(llr_ref) > 1
+        agree = int(np.sum((np.sign(out["llr"]) == np.sign(llr_ref)) & used))
+        for k in range(n):
+            live = ~zeroed[:, k]
+            with np.errstate(divide="ignore"):
+                sinr_db = [10 * np.log10(sinrs[t][k]) if sinrs[t][k] > 0 else -np.inf for t in range(2)]
+            if not np.any(live):
+                print(f"  layer {k}: zeroed in every symbol")
+                continue
+            # Count only the REs whose float x lies inside the range of x
+            inside = (np.abs(x_ref[..., k].real) < X_LIMIT) & (np.abs(x_ref[..., k].imag) < X_LIMIT)
+            figures = []
+            for chosen in (live & ~inner, live & inner):
+                keep = inside & chosen[:, None]
+                if not np.any(keep):
+                    figures.append(None)
+                    continue
+                err = np.mean(np.abs(x_model[..., k][keep] - x_ref[..., k][keep]) ** 2)
+                figures.append(10 * np.log10(err) if err > 0 else -np.inf)
+            text = ["none" if value is None else f"{value:.1f} dB" for value in figures]
+            worst = max((value for value in figures if value is not None), default=-np.inf)
+            beyond = int(np.sum(~inside & live[:, None]))
+            note = f", {beyond} REs beyond the range of x" if beyond else ""
+            if worst > ERROR_BOUND_DB:
+                note += f" (x error above {ERROR_BOUND_DB:.0f} dB, not counted)"
+                loose.append(f"{prb['name']}, layer {k}: {worst:.1f} dB")
+            print(f"  layer {k}: float SINR {sinr_db[0]:.1f} and {sinr_db[1]:.1f} dB, live in "
+                  f"{int(np.sum(live))} symbols, x error {text[0]} with a of 0 or 128 and "
+                  f"{text[1]} mixed{note}")
+        print(f"  LLR signs agree on {agree} of {int(np.sum(used))} bits with float |LLR| > 1")
+        checks.append(("LLR signs", agree >= TARGET_SIGNS * np.sum(used)))
+        failed = [name for name, ok in checks if not ok]
+        print(f"  {'pass' if not failed else 'FAIL on ' + ', '.join(failed)}")
+        failures += 1 if failed else 0
+    print(f"corners INTERP: {len(loose)} layers with x error above {ERROR_BOUND_DB:.0f} dB of Es, "
+          "not counted as failures:")
+    for line in loose:
+        print(f"  {line}")
+    print(f"corners INTERP: {failures} PRBs failed on dead flags, the dead-layer rule or LLR signs")
+    return failures
+
+
 def main():
     print(f"corners: model against float MMSE at the floored noise, cases from {CASES.name}")
     failures = 0
@@ -360,6 +482,7 @@ def main():
               f"bound {bound:.1f} dB: {'pass' if ok else 'FAIL, worse than known'}")
         worse += 0 if ok else 1
     failures += irc_corners()
+    failures += interp_corners()
     return 1 if failures or worse else 0
 
 

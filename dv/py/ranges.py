@@ -226,11 +226,216 @@ def scaled_prbs(prbs, amplitude):
         yield prb
 
 
+# Quantities of the filter mix, lowest and highest value of their format
+# (None when unbounded) and format; every one fails the run outside it
+INTERP_FORMATS = [
+    ("align", 0, None, "alignment shift X - Zt"),
+    ("m_aligned", -(1 << 15), (1 << 15) - 1, "signed 16, aligned mantissa m't"),
+    ("m_diff", -(1 << 16), (1 << 16) - 1, "signed 17, m'1 - m'0"),
+    ("m_product", -(1 << 23), (1 << 23) - 1, "signed 24, a (m'1 - m'0)"),
+    ("m_sum", -(1 << 22), (1 << 22) - 1, "signed 23, 128 m'0 + a (m'1 - m'0)"),
+    ("G_mix", -(1 << 15), (1 << 15) - 1, "signed 16, mixed entry"),
+    ("X_mix", -128, 127, "signed 8, mixed row exponent"),
+    ("w_shift", 0, None, "weight alignment E - wet"),
+    ("w_aligned", 0, (1 << 16) - 1, "unsigned 16, aligned weight w't"),
+    ("w_diff", -(1 << 16), (1 << 16) - 1, "signed 17, w'1 - w'0"),
+    ("v", 0, (1 << 23) - 1, "unsigned 23, 128 w'0 + a (w'1 - w'0)"),
+    ("we_mix", 1, 31, "weight exponent, 1 to 31"),
+    ("wm_mix", 1 << 15, (1 << 16) - 1, "unsigned 16 with its leading one"),
+]
+
+# Model probes of the mix, and their formats
+INTERP_PROBES = [
+    ("mix_align", 0, None, "alignment shift X - min(Z0, Z1)"),
+    ("mix_G", -(1 << 15), (1 << 15) - 1, "signed 16, mixed entry"),
+    ("mix_v", 0, (1 << 23) - 1, "unsigned 23, mixed weight before normalization"),
+    ("mix_wm", 1 << 15, (1 << 16) - 1, "unsigned 16 with its leading one"),
+    ("mix_we", 1, 31, "weight exponent, 1 to 31"),
+]
+
+
+def rnd(values, shift):
+    """rnd(v, k) of the specification for k >= 0, elementwise on int64."""
+    shift = np.asarray(shift, dtype=np.int64)
+    clipped = np.clip(shift, 1, 40)
+    return np.where(shift > 0, (values + (np.int64(1) << (clipped - 1))) >> clipped, values)
+
+
+def bitlen(values):
+    """Bit length of non-negative int64 values."""
+    values = np.asarray(values, dtype=np.int64)
+    length = np.zeros(values.shape, dtype=np.int64)
+    rest = values.copy()
+    while np.any(rest):
+        length += rest > 0
+        rest >>= 1
+    return length
+
+
+def mix_rows(out, weights):
+    """The filter mix of one PRB from its two tasks' stored rows, exponents and weights.
+
+    Written from the Arithmetic section independently of the model. Returns
+    the mixed rows, exponents and weight fields (symbols x N), and the
+    intermediate values of the symbols with 0 < a < 128 and no dead layer.
+    """
+    g = out["g"]
+    parts = [np.stack([g[t].real, g[t].imag], axis=-1).astype(np.int64) for t in range(2)]
+    x0, x1 = (out["exponent"][t].astype(np.int64) for t in range(2))
+    field = [out["weight"][t].astype(np.int64) for t in range(2)]
+    dead = out["dead"][0] | out["dead"][1]
+    symbols = len(weights)
+    n, m = g.shape[1], g.shape[2]
+    rows = np.zeros((symbols, n, m, 2), dtype=np.int64)
+    exponent = np.zeros((symbols, n), dtype=np.int64)
+    weight = np.zeros((symbols, n), dtype=np.int64)
+    seen = {name: [] for name, _, _, _ in INTERP_FORMATS}
+
+    # Find the common exponent, an all-zero row taking the other one
+    zero0 = ~np.any(parts[0] != 0, axis=(1, 2))
+    zero1 = ~np.any(parts[1] != 0, axis=(1, 2))
+    z0 = np.where(zero0, x1, x0)
+    z1 = np.where(zero1, x0, x1)
+    top = np.maximum(z0, z1)
+    aligned0 = rnd(parts[0], (top - z0)[:, None, None])
+    aligned1 = rnd(parts[1], (top - z1)[:, None, None])
+
+    # Align the weights from their stored fields
+    we0, we1 = field[0] >> 15, field[1] >> 15
+    wt0 = np.where(we0 != 0, (1 << 15) + (field[0] & 0x7FFF), 0)
+    wt1 = np.where(we1 != 0, (1 << 15) + (field[1] & 0x7FFF), 0)
+    wtop = np.maximum(we0, we1)
+    w0 = rnd(wt0, wtop - we0)
+    w1 = rnd(wt1, wtop - we1)
+
+    for s, a in enumerate(weights):
+        if a == 0 or a == reference.WEIGHT_ONE:
+            t = 0 if a == 0 else 1
+            rows[s] = parts[t]
+            exponent[s] = out["exponent"][t]
+            weight[s] = field[t]
+            continue
+        live = ~dead
+        diff = aligned1 - aligned0
+        product = a * diff
+        total = (reference.WEIGHT_ONE * aligned0) + product
+        entry = rnd(total, 7)
+        rows[s] = np.where(live[:, None, None], entry, 0)
+        exponent[s] = np.where(live, top, 0)
+
+        v = reference.WEIGHT_ONE * w0 + a * (w1 - w0)
+        length = bitlen(v)
+        we = wtop + length - 23
+        keep = live & (wtop > 0) & (v > 0) & (we >= 1)
+        wm = np.where(length >= 16, v >> np.clip(length - 16, 0, 40), v << np.clip(16 - length, 0, 40))
+        weight[s] = np.where(keep, (we << 15) | (wm & 0x7FFF), 0)
+
+        seen["align"].append(np.concatenate([(top - z0)[live], (top - z1)[live]]))
+        seen["m_aligned"].append(np.concatenate([aligned0[live].ravel(), aligned1[live].ravel()]))
+        seen["m_diff"].append(diff[live].ravel())
+        seen["m_product"].append(product[live].ravel())
+        seen["m_sum"].append(total[live].ravel())
+        seen["G_mix"].append(entry[live].ravel())
+        seen["X_mix"].append(top[live])
+        weighed = live & (wtop > 0)
+        seen["w_shift"].append(np.concatenate([(wtop - we0)[weighed], (wtop - we1)[weighed]]))
+        seen["w_aligned"].append(np.concatenate([w0[weighed], w1[weighed]]))
+        seen["w_diff"].append((w1 - w0)[weighed])
+        seen["v"].append(v[weighed])
+        seen["we_mix"].append(we[keep])
+        seen["wm_mix"].append(wm[keep])
+    return rows, exponent, weight, seen
+
+
+def interp_prbs(count, seed, amplitude):
+    """PRBs of the Doppler channel set at a received level scaled by amplitude."""
+    for _, prb in reference.doppler_set(count, seed):
+        if amplitude != 1.0:
+            prb = dict(prb)
+            prb["h"] = [reference.quantize(h * amplitude)[0] for h in prb["h"]]
+            prb["y"], _ = reference.quantize(prb["y"] * amplitude)
+            prb["s2"] = int(round(prb["s2"] * amplitude**2))
+            if prb["r"] is not None:
+                lower = prb["r"] * amplitude**2
+                prb["r"] = np.rint(lower.real) + 1j * np.rint(lower.imag)
+        yield prb
+
+
+def interp_study(label, prbs):
+    """Ranges of the filter mix and of everything the mixed rows feed, over INTERP PRBs."""
+    weights = reference.interp_weights()
+    oyx_model.ranges_start()
+    count = 0
+    mismatch = 0
+    totals = {name: [None, None, 0, 0] for name, _, _, _ in INTERP_FORMATS}
+    for prb in prbs:
+        out = oyx_model.run_interp_prb(prb["h"], prb["qm"], weights, prb["y"], prb["s2"], prb["r"])
+        rows, exponent, weight, seen = mix_rows(out, weights)
+        got = np.stack([out["mixed_g"].real, out["mixed_g"].imag], axis=-1).astype(np.int64)
+        mismatch += int(np.sum(np.any(rows != got, axis=(2, 3)) | (exponent != out["mixed_exponent"])
+                               | (weight != out["mixed_weight"])))
+        for name, values in seen.items():
+            values = np.concatenate(values) if values else np.zeros(0, dtype=np.int64)
+            if not values.size:
+                continue
+            entry = totals[name]
+            entry[0] = int(values.min()) if entry[0] is None else min(entry[0], int(values.min()))
+            entry[1] = int(values.max()) if entry[1] is None else max(entry[1], int(values.max()))
+            nonzero = np.abs(values[values != 0])
+            if nonzero.size and (entry[2] == 0 or int(nonzero.min()) < entry[2]):
+                entry[2] = int(nonzero.min())
+            entry[3] += values.size
+        count += 1
+    table = oyx_model.ranges_stop()
+
+    print(f"\n{label}: {count} PRBs")
+    print(f"mix written from the specification against the model's mixed rows, exponents and weights: "
+          f"{mismatch} layer-symbols differ (target 0)")
+    failures = [f"{label}: mix differs from the model"] if mismatch else []
+    print(f"{'quantity':<10} {'min':>12} {'max':>12} {'min |nonzero|':>14} {'limits':>22} {'count':>9}  format")
+    rows = [(name, low, high, text, totals[name]) for name, low, high, text in INTERP_FORMATS]
+    for name, low, high, text in INTERP_PROBES:
+        entry = table.get(name)
+        rows.append((name, low, high, text + ", model probe",
+                     None if entry is None else [entry[0], entry[1], entry[2], entry[3]]))
+    for name, low, high, text, entry in rows:
+        if entry is None or entry[0] is None:
+            print(f"{name:<10} {'not seen':>12}")
+            failures.append(f"{name} not seen")
+            continue
+        seen_low, seen_high, smallest, seen_count = entry
+        limits = f"{'' if low is None else low}..{'' if high is None else high}"
+        flag = ""
+        if (low is not None and seen_low < low) or (high is not None and seen_high > high):
+            flag = "  OUTSIDE"
+            failures.append(name)
+        print(f"{name:<10} {seen_low:>12} {seen_high:>12} {smallest:>14} {limits:>22} {seen_count:>9}  "
+              f"{text}{flag}")
+
+    # Check what the mixed rows feed
+    print("equalizer and demapper on the mixed rows (with the task quantities of both occasions):")
+    for name in ("X", "acc", "x", "z", "t", "llr", "wm", "we"):
+        if name not in table:
+            print(f"{name:<10} {'not seen':>12}")
+            continue
+        low, high, smallest, _ = table[name]
+        width, text = next((width, text) for item, width, text in FORMATS if item == name)
+        used = bits_signed(low, high)
+        flag = ""
+        if width and used > width:
+            flag = "  OUTSIDE"
+            failures.append(f"{label}: {name}")
+        print(f"{name:<10} {low:>12} {high:>12} {smallest:>14} {used:>5} sbits, limit "
+              f"{width if width else '-':>2}  {text}{flag}")
+    return failures
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--per-shape", type=int, default=40)
     parser.add_argument("--seed", type=int, default=7)
     parser.add_argument("--irc-prbs", type=int, default=2000)
+    parser.add_argument("--interp-prbs", type=int, default=1000)
     args = parser.parse_args()
 
     print(f"ranges: every shape 1x1 to 8x8, {args.per_shape} channels each, seed {args.seed}")
@@ -249,6 +454,13 @@ def main():
     irc_failures += irc_study("IRC set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
     irc_failures += irc_study("IRC corners", corners.irc_corner_prbs())
 
+    # Run the Doppler channel set with interpolated filters at two received levels
+    print(f"\nranges INTERP: Doppler channel set, {args.interp_prbs} PRBs, seed {reference.INTERP_SEED}")
+    interp_failures = interp_study("INTERP set, received rms 4096",
+                                   interp_prbs(args.interp_prbs, reference.INTERP_SEED, 1.0))
+    interp_failures += interp_study("INTERP set, received rms 16",
+                                    interp_prbs(args.interp_prbs, reference.INTERP_SEED, 1 / 256))
+
     if outside:
         print("ranges: quantities outside their format or not seen at SNR 0 to 30 dB: "
               + ", ".join(outside))
@@ -256,9 +468,12 @@ def main():
         shown = irc_failures[:20]
         print(f"ranges IRC: {len(irc_failures)} quantities outside a format they cannot leave, or not seen: "
               + ", ".join(shown) + (" ..." if len(irc_failures) > len(shown) else ""))
-    if outside or irc_failures:
+    if interp_failures:
+        print(f"ranges INTERP: {len(interp_failures)} quantities outside their format, not seen, or a "
+              "mix that differs: " + ", ".join(interp_failures[:20]))
+    if outside or irc_failures or interp_failures:
         return 1
-    print("ranges: every bounded quantity within its format at SNR 0 to 30 dB, MMSE and IRC")
+    print("ranges: every bounded quantity within its format at SNR 0 to 30 dB, MMSE, IRC and INTERP")
     return 0
 
 

@@ -409,19 +409,19 @@ def doppler_prb(rng, m, n, qm, snr_db, doppler_hz, rho_rx, rho_tx, estimated, st
         noise = rng.standard_normal((count, m)) + 1j * rng.standard_normal((count, m))
         return (symbols @ interferer.T + noise * np.sqrt(noise_var)) / np.sqrt(2)
 
-    # Channel at the occasions, exact or estimated
+    # Take H at the occasions, exact or estimated
     h_occ = [channels[t] for t in DMRS_SYMBOLS]
     if estimated:
         h_occ = [h + np.mean(disturbance(ESTIMATE_RES * n).reshape(n, ESTIMATE_RES, m), axis=1).T
                  for h in h_occ]
 
-    # Data symbols
+    # Send the data symbols
     bits, points = constellation(qm)
     codes = rng.integers(0, 1 << qm, size=(len(DATA_SYMBOLS), RE_PER_SYMBOL, n))
     y = np.stack([points[codes[s]] @ channels[t].T + disturbance(RE_PER_SYMBOL)
                   for s, t in enumerate(DATA_SYMBOLS)])
 
-    # Covariance of the disturbance
+    # Form the covariance of the disturbance
     r = None
     if streams:
         if estimated:
@@ -430,7 +430,7 @@ def doppler_prb(rng, m, n, qm, snr_db, doppler_hz, rho_rx, rho_tx, estimated, st
         else:
             r = interferer @ interferer.conj().T + noise_var * np.eye(m)
 
-    # Common scale from the mean received power over the slot
+    # Scale by the mean received power over the slot
     rx_power = np.mean(np.sum(np.abs(channels[list(DATA_SYMBOLS)]) ** 2, axis=2))
     rx_power += np.mean(np.real(np.diag(interferer @ interferer.conj().T))) if streams else 0.0
     rx_power += noise_var
@@ -503,28 +503,37 @@ def occasion_filter(h, s2, r=None):
     return irc(h, r)
 
 
-def interp_reference(prb, weights, dead):
+def interp_reference(prb, weights, dead, noise=None):
     """Float detection of a PRB with the filters and SINRs of its occasions mixed per symbol.
 
     dead holds the model's dead flags per occasion and layer. A layer dead in
     either occasion is zeroed in symbols with 0 < a < 128, and one dead in the
-    chosen occasion where a is 0 or 128. Returns x (symbols x RE x N), the
-    mixed SINR (symbols x N), the zeroed layer-symbols (symbols x N) and the
-    per-occasion filters and SINRs.
+    chosen occasion where a is 0 or 128. noise, if given, replaces s2 with a
+    noise variance per occasion. Returns x (symbols x RE x N), the mixed SINR
+    (symbols x N), the zeroed layer-symbols (symbols x N) and the per-occasion
+    filters and SINRs.
     """
     r = None if prb["r"] is None else cov_full(prb["r"], prb["m"])
+    dead = np.asarray(dead, dtype=bool)
     filters = []
     sinrs = []
-    for h in prb["h"]:
-        g, _, sinr = occasion_filter(h, prb["s2"], r)
+    for t, h in enumerate(prb["h"]):
+        # Clear the rows of dead layers, which no symbol uses
+        if np.all(dead[t]):
+            g = np.zeros((prb["n"], prb["m"]), dtype=complex)
+            sinr = np.zeros(prb["n"])
+        else:
+            with np.errstate(divide="ignore", invalid="ignore"):
+                g, _, sinr = occasion_filter(h, prb["s2"] if noise is None else noise[t], r)
+            g = np.where(dead[t][:, None], 0.0, g)
+            sinr = np.where(dead[t], 0.0, sinr)
         filters.append(g)
         sinrs.append(sinr)
     share = np.asarray(weights, dtype=float)[:, None] / WEIGHT_ONE
     g_mix = (1 - share)[..., None] * filters[0][None] + share[..., None] * filters[1][None]
     sinr_mix = (1 - share) * sinrs[0][None, :] + share * sinrs[1][None, :]
 
-    # Dead-layer rule
-    dead = np.asarray(dead, dtype=bool)
+    # Apply the dead-layer rule
     a = np.asarray(weights)[:, None]
     zeroed = np.where(a == 0, dead[0][None, :],
                       np.where(a == WEIGHT_ONE, dead[1][None, :], dead[0][None, :] | dead[1][None, :]))
