@@ -537,9 +537,10 @@ def interp_part(args):
         # Measure the error against the sent symbols
         if 20.0 <= prb["snr_db"] <= 30.0:
             x_float_split, _, _, _, _ = reference.interp_reference(prb, split_weights, dead)
-            entry = sent.setdefault(prb["doppler_hz"], {}).setdefault(h_kind, [[], [], [], []])
+            entry = sent.setdefault(prb["doppler_hz"], {}).setdefault(h_kind, [[], [], [], [], []])
             for slot, values in enumerate((x_model, x_split / 256.0, x_ref, x_float_split)):
                 entry[slot].append((np.abs(values - prb["points"]) ** 2).reshape(-1))
+            entry[4].append(float(np.mean(entry[0][-1])) < float(np.mean(entry[1][-1])))
 
         if (index + 1) % 500 == 0:
             print(f"  {index + 1} PRBs done")
@@ -591,23 +592,24 @@ def interp_part(args):
     print(f"weights 0 and 128 against the SPLIT {split} detection: {split_mismatch} PRBs differ (target 0)")
     if split_mismatch:
         misses.append("INTERP weights 0 and 128 against SPLIT")
-    print("(e) error against the sent symbols at 20 to 30 dB SNR, dB of Es, model and float")
+    print("(e) error against the sent symbols at 20 to 30 dB SNR, dB of Es, model and float, and the "
+          "PRBs in which the model's INTERP error is lower")
     print(f"    {'Doppler':>8} {'H':<12} {'PRBs':>5} {'INTERP':>8} {'SPLIT':>8} {'float INTERP':>13} "
-          f"{'float SPLIT':>12}")
+          f"{'float SPLIT':>12} {'PRBs lower':>11}")
     ok_e = True
     for doppler in sorted(sent):
         rows = [(h_kind, sent[doppler][h_kind]) for h_kind in ("exact H", "estimated H")
                 if h_kind in sent[doppler]]
-        pooled = [sum((entry[slot] for _, entry in rows), []) for slot in range(4)]
+        pooled = [sum((entry[slot] for _, entry in rows), []) for slot in range(5)]
         for h_kind, entry in rows + [("both", pooled)]:
-            figures = [10 * np.log10(np.mean(np.concatenate(values))) for values in entry]
+            figures = [10 * np.log10(np.mean(np.concatenate(values))) for values in entry[:4]]
             verdict = ""
             if h_kind == "both" and doppler > 0:
                 lower = figures[0] < figures[1]
                 verdict = "lower" if lower else "NOT LOWER"
                 ok_e &= lower
             print(f"    {doppler:>6.0f} Hz {h_kind:<12} {len(entry[0]):>5} {figures[0]:>8.2f} "
-                  f"{figures[1]:>8.2f} {figures[2]:>13.2f} {figures[3]:>12.2f}  {verdict}")
+                  f"{figures[1]:>8.2f} {figures[2]:>13.2f} {figures[3]:>12.2f} {sum(entry[4]):>11}  {verdict}")
     missing = [value for value in reference.DOPPLER_HZ if value > 0 and value not in sent]
     ok_e &= not missing
     print(f"    at every nonzero Doppler value INTERP must be lower than SPLIT: {'pass' if ok_e else 'MISS'}"
