@@ -16,6 +16,8 @@ SHAPES = [(4, 4), (8, 8), (4, 4), (8, 8), (2, 2), (3, 3), (8, 4), (4, 2), (1, 1)
 CORRELATIONS = [(0.0, 0.0), (0.5, 0.5), (0.9, 0.9), (0.9, 0.5)]
 QMS = [2, 4, 6, 8]
 RE_PER_CHANNEL = 24
+RE_PER_PRB = 12
+MAX_PRBS = 273
 
 SINR_BANDS = [(-np.inf, -10.0), (-10.0, 0.0), (0.0, 30.0), (30.0, np.inf)]
 ZERO_BANDS = [(-np.inf, 0.0), (0.0, 10.0), (10.0, 20.0), (20.0, 30.0), (30.0, np.inf)]
@@ -442,6 +444,84 @@ def interp_split(prb, split):
     return np.concatenate(x).reshape(y.shape[0], y.shape[1], n)
 
 
+def _align(value):
+    return (value + 31) // 32 * 32
+
+
+def interp_job(prbs, weights, split, tag):
+    """Run PRBs of one shape, order and detector as one INTERP job of 20 descriptor words.
+
+    Each PRB's REs fill REs 0 and up of its 12, and the rest stay zero.
+    Returns the number of LLR bytes, SINR reports and dead masks that differ
+    from the PRB results, and whether the record is as expected.
+    """
+    m, n, qm = prbs[0]["m"], prbs[0]["n"], prbs[0]["qm"]
+    irc = prbs[0]["r"] is not None
+    count = len(prbs)
+    symbols, num_re = prbs[0]["y"].shape[:2]
+    pitch = 1 << (m - 1).bit_length()
+
+    # Lay out H, noise or covariance, IQ, LLRs and SINR reports
+    occ_stride = _align(4 * m * n)
+    h_stride = 2 * occ_stride
+    noise_stride = _align(8 * m * (m + 1) // 2) if irc else 4
+    iq_prb = _align(4 * RE_PER_PRB * pitch)
+    llr_prb = RE_PER_PRB * n * qm
+    noise_base = _align(count * h_stride)
+    iq_base = _align(noise_base + count * noise_stride)
+    llr_base = _align(iq_base + symbols * count * iq_prb)
+    sinr_base = _align(llr_base + symbols * count * llr_prb)
+    memory = np.zeros(sinr_base + 32 * count, dtype=np.uint8)
+
+    # Fill the inputs
+    for p, prb in enumerate(prbs):
+        for t in range(2):
+            start = p * h_stride + t * occ_stride
+            memory[start:start + 4 * m * n].view(np.int16)[:] = oyx_model._interleave(prb["h"][t])
+        start = noise_base + p * noise_stride
+        if irc:
+            lower = prb["r"]
+            parts = np.empty((lower.size, 2), dtype=np.int32)
+            parts[:, 0] = lower.real
+            parts[:, 1] = lower.imag
+            memory[start:start + 8 * lower.size].view(np.int32)[:] = parts.reshape(-1)
+        else:
+            memory[start:start + 4].view(np.uint32)[0] = prb["s2"]
+        samples = np.zeros((symbols, num_re, pitch), dtype=complex)
+        samples[..., :m] = prb["y"]
+        for sym in range(symbols):
+            start = iq_base + (sym * count + p) * iq_prb
+            memory[start:start + 4 * num_re * pitch].view(np.int16)[:] = oyx_model._interleave(samples[sym])
+
+    # Build the descriptor
+    desc = np.zeros(20, dtype=np.uint32)
+    desc[0] = tag
+    desc[1] = m | (n << 4) | (qm << 8) | (symbols << 12) | (1 << 16) | (int(irc) << 17) | (1 << 18) | (split << 20)
+    desc[2] = count << 16
+    desc[3:16] = [0, h_stride, occ_stride, noise_base, noise_stride, iq_base, count * iq_prb, iq_prb,
+                  llr_base, count * llr_prb, llr_prb, sinr_base, 32]
+    desc[16:20] = reference.weight_words(weights)
+    record, outside, dead = oyx_model.run_job_traced(desc, memory, 0)
+    record_ok = (outside == 0 and record[0] == tag and record[2] == count * RE_PER_PRB * symbols
+                 and len(dead) == count)
+
+    # Compare with the PRB results
+    differ = 0
+    for p, prb in enumerate(prbs):
+        out = prb["out"]
+        for sym in range(symbols):
+            start = llr_base + (sym * count + p) * llr_prb
+            got = memory[start:start + num_re * n * qm].view(np.int8).reshape(num_re, n, qm)
+            differ += int(np.sum(got != out["llr"][sym]))
+        for t in range(2):
+            start = sinr_base + 32 * p + 16 * t
+            differ += int(np.sum(memory[start:start + 2 * n].view("<u2") != out["report"][t]))
+            if p < len(dead):
+                mask = (int(dead[p][t]) >> np.arange(n)) & 1
+                differ += int(np.sum(mask.astype(bool) != out["dead"][t]))
+    return differ, record_ok
+
+
 def interp_part(args):
     """Filter interpolation on channels that change within the slot, against the float mix."""
     weights = reference.interp_weights()
@@ -478,8 +558,9 @@ def interp_part(args):
     cov_clipped = 0
     saturated_x = 0
     modes = {}
-    # Error against the sent symbols at 20 to 30 dB: [Doppler][kind] -> four lists
+    # Errors against the sent symbols at 20 to 30 dB and PRB wins, by Doppler and kind of H
     sent = {}
+    jobs = {}
 
     def group(name, err):
         groups.setdefault(name, []).append(err.reshape(-1))
@@ -542,8 +623,30 @@ def interp_part(args):
                 entry[slot].append((np.abs(values - prb["points"]) ** 2).reshape(-1))
             entry[4].append(float(np.mean(entry[0][-1])) < float(np.mean(entry[1][-1])))
 
+        # Keep the PRB for its job
+        key = (m, n, qm, kind)
+        prb["out"] = out
+        jobs.setdefault(key, []).append(prb)
+
         if (index + 1) % 500 == 0:
             print(f"  {index + 1} PRBs done")
+
+    # Run the same PRBs as INTERP jobs of 20 descriptor words
+    job_differ = 0
+    job_records = 0
+    job_prbs = 0
+    for tag, key in enumerate(sorted(jobs)):
+        for first in range(0, len(jobs[key]), MAX_PRBS):
+            batch = jobs[key][first:first + MAX_PRBS]
+            differ, record_ok = interp_job(batch, weights, split, tag)
+            job_differ += differ
+            job_records += 0 if record_ok else 1
+            job_prbs += len(batch)
+    print(f"INTERP jobs of 20 descriptor words on the same {job_prbs} PRBs: LLR bytes, SINR reports and "
+          f"dead flags that differ from the PRB results {job_differ}, records not as expected "
+          f"{job_records} (target 0 and 0)")
+    if job_differ or job_records or job_prbs != args.interp_channels:
+        misses.append("INTERP jobs against the PRB results")
 
     kinds = ", ".join(f"{name} {len(groups.get(name, []))}" for name in ("MMSE", "IRC"))
     print(f"{kinds} PRBs; IRC modes " + ", ".join(f"{name} {count}" for name, count in sorted(modes.items()))
