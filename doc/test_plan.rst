@@ -444,6 +444,75 @@ tests and the three kill tests) fail on the model stand-in of
 ``make -C dv/tb selftest``, which starts one job at a time, so the IRC groups
 are not part of the self-test.
 
+Filter interpolation against floating point
+-------------------------------------------
+
+``make accuracy`` checks INTERP on 2,000 PRBs of a channel set that changes
+within the slot (seed 2047). Each entry of H is a sum of 16 sinusoids with
+equally spaced arrival angles and random phases, so that it follows the Jakes
+spectrum, with a maximum Doppler of 0, 100, 200, 300, 400 or 500 Hz at 30 kHz
+subcarrier spacing (14 symbols in 0.5 ms). H is Rayleigh with the Kronecker
+correlations of the MMSE set, at 0 to 30 dB SNR. The DMRS occasions are at
+slot symbols 2 and 11, and the 12 data symbols carry 2 REs each with the
+weights of the interface specification's example. The job sees H at the two
+occasions either exact or estimated, with the noise of 6 REs per layer as a
+type 1 DMRS gives. About a quarter of the PRBs carry one or two interferers
+at -10 to 20 dB over the noise and run as IRC PRBs with an exact covariance or
+one from 24 samples.
+
+The floating-point reference forms the unbiased MMSE or IRC filter and the
+SINR of each occasion in double precision and mixes both with WEIGHT[s]/128
+for every data symbol. It zeroes a layer that the model flags as dead in either
+task where 0 < WEIGHT[s] < 128, and in the chosen task where WEIGHT[s] is 0 or
+128. The LLRs come from a max-log demapper scaled by the mixed SINR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 20 35
+
+   * - Check
+     - Target
+     - Run
+   * - Mean equalized symbol error against the float mix
+     - at most -40 dB of Es
+     - ``make accuracy`` (a)
+   * - LLR sign agreement, bits with float LLR above 1
+     - at least 99.9%
+     - ``make accuracy`` (b)
+   * - Error against the sent symbols at 20 to 30 dB SNR, INTERP and the
+       nearest occasion (SPLIT 6), for each Doppler value
+     - INTERP lower at every nonzero value, equal bit for bit at 0 Hz with
+       exact H
+     - ``make accuracy`` (e)
+   * - Layer-symbols zeroed by the dead-layer rule, and those the model and
+       the reference zero differently
+     - printed, and 0 different
+     - ``make accuracy``, ``make corners``
+   * - Weights of 0 and 128 against the SPLIT job, from the per-task model
+     - bit-exact
+     - ``make accuracy``
+   * - The same PRBs as INTERP jobs of 20 descriptor words, against the PRB
+       results (LLRs, SINR reports, dead flags, record)
+     - bit-exact
+     - ``make accuracy``
+   * - The mix written again from the Arithmetic section, against the model's
+       mixed rows, exponents and weights
+     - bit-exact
+     - ``make ranges``
+   * - Every intermediate value of the mix, and the equalizer and demapper
+       values on mixed rows, against its format, at received rms 4096 and 16
+     - inside the format
+     - ``make ranges`` on 1,000 PRBs of the set
+   * - One occasion singular (4x4 and 2x2), and a live layer near -36 dB SINR
+       at weight 0 in an 8x8 256-QAM PRB
+     - dead flags, dead-layer rule and LLR signs as the float mix
+     - ``make corners``
+
+The random set never reaches the dead-layer rule, because a layer of a task
+that is not singular is dead only when its MSE rounds to 1, far below the
+SINR of any layer of the set, so the corner PRBs cover it. The design review rows INT2 and INT3 are covered by these runs
+on the model, together with the bit-exact top-level INTERP tests.
+
 Saturations and clamps
 ----------------------
 

@@ -19,6 +19,9 @@ RE_PER_CHANNEL = 24
 RE_PER_PRB = 12
 MAX_PRBS = 273
 
+# Words 16 to 19 of the interface specification's example, DMRS at slot symbols 2 and 11
+INTERFACE_WEIGHT_WORDS = [0x1C0E0000, 0x5547392B, 0x80807264, 0]
+
 SINR_BANDS = [(-np.inf, -10.0), (-10.0, 0.0), (0.0, 30.0), (30.0, np.inf)]
 ZERO_BANDS = [(-np.inf, 0.0), (0.0, 10.0), (10.0, 20.0), (20.0, 30.0), (30.0, np.inf)]
 
@@ -448,6 +451,12 @@ def _align(value):
     return (value + 31) // 32 * 32
 
 
+def _parts(values):
+    """Interleaved 16-bit real and imaginary parts of complex integer values."""
+    values = np.asarray(values).reshape(-1)
+    return np.stack([values.real, values.imag], axis=-1).astype(np.int16).reshape(-1)
+
+
 def interp_job(prbs, weights, split, tag):
     """Run PRBs of one shape, order and detector as one INTERP job of 20 descriptor words.
 
@@ -477,7 +486,7 @@ def interp_job(prbs, weights, split, tag):
     for p, prb in enumerate(prbs):
         for t in range(2):
             start = p * h_stride + t * occ_stride
-            memory[start:start + 4 * m * n].view(np.int16)[:] = oyx_model._interleave(prb["h"][t])
+            memory[start:start + 4 * m * n].view(np.int16)[:] = _parts(prb["h"][t])
         start = noise_base + p * noise_stride
         if irc:
             lower = prb["r"]
@@ -491,7 +500,7 @@ def interp_job(prbs, weights, split, tag):
         samples[..., :m] = prb["y"]
         for sym in range(symbols):
             start = iq_base + (sym * count + p) * iq_prb
-            memory[start:start + 4 * num_re * pitch].view(np.int16)[:] = oyx_model._interleave(samples[sym])
+            memory[start:start + 4 * num_re * pitch].view(np.int16)[:] = _parts(samples[sym])
 
     # Build the descriptor
     desc = np.zeros(20, dtype=np.uint32)
@@ -539,6 +548,9 @@ def interp_part(args):
     start = time.monotonic()
     misses = []
     inner = (weights > 0) & (weights < reference.WEIGHT_ONE)
+    if words != INTERFACE_WEIGHT_WORDS:
+        print("weight words differ from the example of the interface specification: MISS")
+        misses.append("INTERP weight words")
 
     sq_err = []
     groups = {}
