@@ -16,6 +16,11 @@ SHAPES = [(4, 4), (8, 8), (4, 4), (8, 8), (2, 2), (3, 3), (8, 4), (4, 2), (1, 1)
 CORRELATIONS = [(0.0, 0.0), (0.5, 0.5), (0.9, 0.9), (0.9, 0.5)]
 QMS = [2, 4, 6, 8]
 RE_PER_CHANNEL = 24
+RE_PER_PRB = 12
+MAX_PRBS = 273
+
+# Words 16 to 19 of the interface specification's example, DMRS at slot symbols 2 and 11
+INTERFACE_WEIGHT_WORDS = [0x1C0E0000, 0x5547392B, 0x80807264, 0]
 
 SINR_BANDS = [(-np.inf, -10.0), (-10.0, 0.0), (0.0, 30.0), (30.0, np.inf)]
 ZERO_BANDS = [(-np.inf, 0.0), (0.0, 10.0), (10.0, 20.0), (20.0, 30.0), (30.0, np.inf)]
@@ -424,6 +429,320 @@ def irc_part(args):
     return misses
 
 
+def interp_split(prb, split):
+    """Model detection with the filter of one occasion per symbol, as a SPLIT job gives it."""
+    m, n, qm = prb["m"], prb["n"], prb["qm"]
+    y = prb["y"]
+    parts = [y[:split].reshape(-1, m), y[split:].reshape(-1, m)]
+    x = []
+    for t in range(2):
+        if not parts[t].size:
+            continue
+        if prb["r"] is None:
+            out = oyx_model.run_task(prb["h"][t], prb["s2"], qm, parts[t])
+            x.append(out["x"])
+        else:
+            out = oyx_model.run_irc_prb(prb["r"], [prb["h"][t]], qm, [parts[t]])
+            x.append(out["x"][0])
+    return np.concatenate(x).reshape(y.shape[0], y.shape[1], n)
+
+
+def _align(value):
+    return (value + 31) // 32 * 32
+
+
+def _parts(values):
+    """Interleaved 16-bit real and imaginary parts of complex integer values."""
+    values = np.asarray(values).reshape(-1)
+    return np.stack([values.real, values.imag], axis=-1).astype(np.int16).reshape(-1)
+
+
+def interp_job(prbs, weights, split, tag):
+    """Run PRBs of one shape, order and detector as one INTERP job of 20 descriptor words.
+
+    Each PRB's REs fill REs 0 and up of its 12, and the rest stay zero.
+    Returns the number of LLR bytes, SINR reports and dead masks that differ
+    from the PRB results, and whether the record is as expected.
+    """
+    m, n, qm = prbs[0]["m"], prbs[0]["n"], prbs[0]["qm"]
+    irc = prbs[0]["r"] is not None
+    count = len(prbs)
+    symbols, num_re = prbs[0]["y"].shape[:2]
+    pitch = 1 << (m - 1).bit_length()
+
+    # Lay out H, noise or covariance, IQ, LLRs and SINR reports
+    occ_stride = _align(4 * m * n)
+    h_stride = 2 * occ_stride
+    noise_stride = _align(8 * m * (m + 1) // 2) if irc else 4
+    iq_prb = _align(4 * RE_PER_PRB * pitch)
+    llr_prb = RE_PER_PRB * n * qm
+    noise_base = _align(count * h_stride)
+    iq_base = _align(noise_base + count * noise_stride)
+    llr_base = _align(iq_base + symbols * count * iq_prb)
+    sinr_base = _align(llr_base + symbols * count * llr_prb)
+    memory = np.zeros(sinr_base + 32 * count, dtype=np.uint8)
+
+    # Fill the inputs
+    for p, prb in enumerate(prbs):
+        for t in range(2):
+            start = p * h_stride + t * occ_stride
+            memory[start:start + 4 * m * n].view(np.int16)[:] = _parts(prb["h"][t])
+        start = noise_base + p * noise_stride
+        if irc:
+            lower = prb["r"]
+            parts = np.empty((lower.size, 2), dtype=np.int32)
+            parts[:, 0] = lower.real
+            parts[:, 1] = lower.imag
+            memory[start:start + 8 * lower.size].view(np.int32)[:] = parts.reshape(-1)
+        else:
+            memory[start:start + 4].view(np.uint32)[0] = prb["s2"]
+        samples = np.zeros((symbols, num_re, pitch), dtype=complex)
+        samples[..., :m] = prb["y"]
+        for sym in range(symbols):
+            start = iq_base + (sym * count + p) * iq_prb
+            memory[start:start + 4 * num_re * pitch].view(np.int16)[:] = _parts(samples[sym])
+
+    # Build the descriptor
+    desc = np.zeros(20, dtype=np.uint32)
+    desc[0] = tag
+    desc[1] = m | (n << 4) | (qm << 8) | (symbols << 12) | (1 << 16) | (int(irc) << 17) | (1 << 18) | (split << 20)
+    desc[2] = count << 16
+    desc[3:16] = [0, h_stride, occ_stride, noise_base, noise_stride, iq_base, count * iq_prb, iq_prb,
+                  llr_base, count * llr_prb, llr_prb, sinr_base, 32]
+    desc[16:20] = reference.weight_words(weights)
+    record, outside, dead = oyx_model.run_job_traced(desc, memory, 0)
+    record_ok = (outside == 0 and record[0] == tag and record[2] == count * RE_PER_PRB * symbols
+                 and len(dead) == count)
+
+    # Compare with the PRB results
+    differ = 0
+    for p, prb in enumerate(prbs):
+        out = prb["out"]
+        for sym in range(symbols):
+            start = llr_base + (sym * count + p) * llr_prb
+            got = memory[start:start + num_re * n * qm].view(np.int8).reshape(num_re, n, qm)
+            differ += int(np.sum(got != out["llr"][sym]))
+        for t in range(2):
+            start = sinr_base + 32 * p + 16 * t
+            differ += int(np.sum(memory[start:start + 2 * n].view("<u2") != out["report"][t]))
+            if p < len(dead):
+                mask = (int(dead[p][t]) >> np.arange(n)) & 1
+                differ += int(np.sum(mask.astype(bool) != out["dead"][t]))
+    return differ, record_ok
+
+
+def interp_part(args):
+    """Filter interpolation on channels that change within the slot, against the float mix."""
+    weights = reference.interp_weights()
+    split = reference.nearest_split(weights)
+    split_weights = np.where(np.arange(len(weights)) < split, 0, reference.WEIGHT_ONE)
+    words = reference.weight_words(weights)
+    print(f"\naccuracy INTERP: {args.interp_channels} PRBs of the Doppler channel set, seed "
+          f"{args.interp_seed}, {reference.RE_PER_SYMBOL} REs in each of {len(weights)} data symbols")
+    print(f"DMRS at slot symbols {reference.DMRS_SYMBOLS[0]} and {reference.DMRS_SYMBOLS[1]}, weights "
+          f"{' '.join(str(value) for value in weights)} (words 16 to 19 "
+          f"{' '.join(f'0x{word:08X}' for word in words)}), nearest occasion SPLIT {split}")
+    print(f"Doppler {', '.join(f'{value:.0f}' for value in reference.DOPPLER_HZ)} Hz, "
+          f"{reference.SINUSOIDS} sinusoids per tap, symbol {1e6 * reference.SLOT_SECONDS / reference.SLOT_SYMBOLS:.1f} us, "
+          f"H exact or estimated from {reference.ESTIMATE_RES} REs")
+    start = time.monotonic()
+    misses = []
+    inner = (weights > 0) & (weights < reference.WEIGHT_ONE)
+    if words != INTERFACE_WEIGHT_WORDS:
+        print("weight words differ from the example of the interface specification: MISS")
+        misses.append("INTERP weight words")
+
+    sq_err = []
+    groups = {}
+    channel_err = []
+    sign_total = 0
+    sign_agree = 0
+    sign_misses = []
+    zero_lost = 0
+    rule_zeroed = 0
+    one_sided = 0
+    dead_layers = 0
+    rule_mismatch = 0
+    split_mismatch = 0
+    static_differ = []
+    static_count = 0
+    clipped = 0
+    cov_clipped = 0
+    saturated_x = 0
+    modes = {}
+    # Errors against the sent symbols at 20 to 30 dB and PRB wins, by Doppler and kind of H
+    sent = {}
+    jobs = {}
+
+    def group(name, err):
+        groups.setdefault(name, []).append(err.reshape(-1))
+
+    for index, prb in reference.doppler_set(args.interp_channels, args.interp_seed):
+        m, n, qm = prb["m"], prb["n"], prb["qm"]
+        out = oyx_model.run_interp_prb(prb["h"], qm, weights, prb["y"], prb["s2"], prb["r"])
+        x_ref, sinr_mix, zeroed, _, _ = reference.interp_reference(prb, weights, out["dead"])
+        x_model = out["x"] / 256.0
+        clipped += prb["clipped"]
+        cov_clipped += prb["cov_clipped"]
+        kind = "MMSE" if prb["r"] is None else "IRC"
+        if out["mode"] is not None:
+            modes[out["mode"]] = modes.get(out["mode"], 0) + 1
+        h_kind = "estimated H" if prb["estimated"] else "exact H"
+
+        # Compare the equalized symbols
+        err = np.abs(x_model - x_ref) ** 2
+        sq_err.append(err.reshape(-1))
+        channel_err.append((float(np.mean(err)), index, prb))
+        group(f"{prb['doppler_hz']:.0f} Hz", err)
+        group(h_kind, err)
+        group(kind, err)
+        group(f"M = {m}", err)
+        saturated_x += int(np.sum(np.abs(out["x"].real) >= 32767) + np.sum(np.abs(out["x"].imag) >= 32767))
+
+        # Compare LLR signs on the mixed float weight
+        llr_ref = reference.maxlog_llr(x_ref, sinr_mix[:, None, :], qm)
+        llr_model = out["llr"].astype(float)
+        used = np.abs(llr_ref) > 1
+        agree = (np.sign(llr_model) == np.sign(llr_ref)) & used
+        sign_total += int(np.sum(used))
+        sign_agree += int(np.sum(agree))
+        for pos in zip(*np.nonzero(used & ~agree)):
+            sign_misses.append((abs(llr_ref[pos]), index, pos, llr_ref[pos], llr_model[pos]))
+        zero_lost += int(np.sum((llr_model == 0) & (np.abs(llr_ref) * LLR_UNITS >= 1.0)))
+
+        # Count the dead-layer rule where the mix applies it
+        dead = out["dead"]
+        dead_layers += int(np.sum(dead))
+        rule_zeroed += int(np.sum(zeroed[inner]))
+        one_sided += int(np.sum(zeroed[inner] & (dead[0] != dead[1])[None, :]))
+        rule_mismatch += int(np.sum(zeroed != out["mixed_dead"]))
+        rule_mismatch += int(np.sum(out["x"][np.broadcast_to(zeroed[:, None, :], out["x"].shape)] != 0))
+
+        # Compare weights of 0 and 128 with SPLIT
+        x_split = interp_split(prb, split)
+        step = oyx_model.run_interp_prb(prb["h"], qm, split_weights, prb["y"], prb["s2"], prb["r"])
+        split_mismatch += int(np.any(step["x"] != x_split))
+        if prb["doppler_hz"] == 0.0 and not prb["estimated"]:
+            static_count += 1
+            if np.any(out["x"] != x_split):
+                static_differ.append(index)
+
+        # Measure the error against the sent symbols
+        if 20.0 <= prb["snr_db"] <= 30.0:
+            x_float_split, _, _, _, _ = reference.interp_reference(prb, split_weights, dead)
+            entry = sent.setdefault(prb["doppler_hz"], {}).setdefault(h_kind, [[], [], [], [], []])
+            for slot, values in enumerate((x_model, x_split / 256.0, x_ref, x_float_split)):
+                entry[slot].append((np.abs(values - prb["points"]) ** 2).reshape(-1))
+            entry[4].append(float(np.mean(entry[0][-1])) < float(np.mean(entry[1][-1])))
+
+        # Keep the PRB for its job
+        key = (m, n, qm, kind)
+        prb["out"] = out
+        jobs.setdefault(key, []).append(prb)
+
+        if (index + 1) % 500 == 0:
+            print(f"  {index + 1} PRBs done")
+
+    # Run the same PRBs as INTERP jobs of 20 descriptor words
+    job_differ = 0
+    job_records = 0
+    job_prbs = 0
+    for tag, key in enumerate(sorted(jobs)):
+        for first in range(0, len(jobs[key]), MAX_PRBS):
+            batch = jobs[key][first:first + MAX_PRBS]
+            differ, record_ok = interp_job(batch, weights, split, tag)
+            job_differ += differ
+            job_records += 0 if record_ok else 1
+            job_prbs += len(batch)
+    print(f"INTERP jobs of 20 descriptor words on the same {job_prbs} PRBs: LLR bytes, SINR reports and "
+          f"dead flags that differ from the PRB results {job_differ}, records not as expected "
+          f"{job_records} (target 0 and 0)")
+    if job_differ or job_records or job_prbs != args.interp_channels:
+        misses.append("INTERP jobs against the PRB results")
+
+    kinds = ", ".join(f"{name} {len(groups.get(name, []))}" for name in ("MMSE", "IRC"))
+    print(f"{kinds} PRBs; IRC modes " + ", ".join(f"{name} {count}" for name, count in sorted(modes.items()))
+          + f"; clipped 16-bit parts {clipped}, clipped covariance parts {cov_clipped}")
+
+    # Report dead layers
+    print(f"dead layers in the tasks: {dead_layers}; layer-symbols zeroed by the dead-layer rule of the "
+          f"mix: {rule_zeroed}, of which {one_sided} live in one occasion")
+    print(f"    layer-symbols where the model and the reference apply the rule differently: "
+          f"{rule_mismatch} (target 0)")
+    if rule_mismatch:
+        misses.append("INTERP dead-layer rule")
+
+    # Figure (a)
+    mean_err_db = 10 * np.log10(np.mean(np.concatenate(sq_err)))
+    ok_a = mean_err_db <= TARGET_ERROR_DB
+    print(f"(a) INTERP mean equalized-symbol error {mean_err_db:.1f} dB of Es over {len(sq_err)} PRBs, "
+          f"target <= {TARGET_ERROR_DB} dB: {'pass' if ok_a else 'MISS'}")
+    for name in sorted(groups):
+        values = np.concatenate(groups[name])
+        print(f"    {name}: {10 * np.log10(np.mean(values)):.1f} dB over {len(groups[name])} PRBs")
+    print(f"    saturated parts of x: {saturated_x}")
+    print("    worst PRBs:")
+    for err, index, prb in sorted(channel_err, key=lambda item: -item[0])[:5]:
+        print(f"    PRB {index}: {10 * np.log10(err):.1f} dB, {prb['m']}x{prb['n']} qm {prb['qm']} "
+              f"snr {prb['snr_db']:.1f} dB {prb['doppler_hz']:.0f} Hz rho {prb['rho']} "
+              f"{'estimated' if prb['estimated'] else 'exact'} H"
+              + (f", {prb['streams']} interferers" if prb["streams"] else ""))
+    if not ok_a:
+        misses.append("INTERP (a) symbol error")
+
+    # Figure (b)
+    rate = sign_agree / max(sign_total, 1)
+    ok_b = rate >= TARGET_SIGN_AGREEMENT and sign_total > 0
+    print(f"(b) INTERP LLR sign agreement {100 * rate:.4f}% of {sign_total} bits with |LLR| > 1, "
+          f"target >= {100 * TARGET_SIGN_AGREEMENT:.1f}%: {'pass' if ok_b else 'MISS'}")
+    print(f"    {sign_total - sign_agree} disagreements; largest float LLRs among them:")
+    for magnitude, index, pos, ref, got in sorted(sign_misses, key=lambda item: -item[0])[:5]:
+        print(f"    PRB {index} symbol {pos[0]} RE {pos[1]} layer {pos[2]} bit {pos[3]}: float {ref:.2f}, "
+              f"model {got:.0f}")
+    print(f"    LLRs output as zero whose float LLR is at least 1 unit: {zero_lost} (information)")
+    if not ok_b:
+        misses.append("INTERP (b) LLR signs")
+
+    # Compare interpolation with the nearest occasion
+    print(f"weights 0 and 128 against the SPLIT {split} detection: {split_mismatch} PRBs differ (target 0)")
+    if split_mismatch:
+        misses.append("INTERP weights 0 and 128 against SPLIT")
+    print("(e) error against the sent symbols at 20 to 30 dB SNR, dB of Es, model and float, and the "
+          "PRBs in which the model's INTERP error is lower")
+    print(f"    {'Doppler':>8} {'H':<12} {'PRBs':>5} {'INTERP':>8} {'SPLIT':>8} {'float INTERP':>13} "
+          f"{'float SPLIT':>12} {'PRBs lower':>11}")
+    ok_e = True
+    for doppler in sorted(sent):
+        rows = [(h_kind, sent[doppler][h_kind]) for h_kind in ("exact H", "estimated H")
+                if h_kind in sent[doppler]]
+        pooled = [sum((entry[slot] for _, entry in rows), []) for slot in range(5)]
+        for h_kind, entry in rows + [("both", pooled)]:
+            figures = [10 * np.log10(np.mean(np.concatenate(values))) for values in entry[:4]]
+            verdict = ""
+            if h_kind == "both" and doppler > 0:
+                lower = figures[0] < figures[1]
+                verdict = "lower" if lower else "NOT LOWER"
+                ok_e &= lower
+            print(f"    {doppler:>6.0f} Hz {h_kind:<12} {len(entry[0]):>5} {figures[0]:>8.2f} "
+                  f"{figures[1]:>8.2f} {figures[2]:>13.2f} {figures[3]:>12.2f} {sum(entry[4]):>11}  {verdict}")
+    missing = [value for value in reference.DOPPLER_HZ if value > 0 and value not in sent]
+    ok_e &= not missing
+    print(f"    at every nonzero Doppler value INTERP must be lower than SPLIT: {'pass' if ok_e else 'MISS'}"
+          + (f" (no PRB at {missing} Hz)" if missing else ""))
+    if not ok_e:
+        misses.append("INTERP (e) against SPLIT")
+    ok_static = static_count > 0 and not static_differ
+    print(f"    at 0 Hz with exact H INTERP must equal SPLIT: {len(static_differ)} of {static_count} PRBs "
+          f"differ: {'pass' if ok_static else 'MISS'}")
+    if static_differ:
+        print(f"    differing PRBs: {static_differ[:10]}")
+    if not ok_static:
+        misses.append("INTERP (e) equality at 0 Hz")
+
+    print(f"accuracy INTERP: {time.monotonic() - start:.1f} s")
+    return misses
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--channels", type=int, default=2000)
@@ -431,10 +750,22 @@ def main():
     parser.add_argument("--spread-channels", type=int, default=500)
     parser.add_argument("--irc-channels", type=int, default=2000)
     parser.add_argument("--irc-seed", type=int, default=reference.IRC_SEED)
+    parser.add_argument("--interp-channels", type=int, default=2000)
+    parser.add_argument("--interp-seed", type=int, default=reference.INTERP_SEED)
+    parser.add_argument("--parts", default="mmse,irc,interp",
+                        help="comma-separated parts to run: mmse, irc, interp")
     args = parser.parse_args()
+    parts = set(args.parts.split(","))
 
-    misses, known_zero, lost = mmse_part(args)
-    misses += irc_part(args)
+    misses = []
+    known_zero = False
+    lost = 0
+    if "mmse" in parts:
+        misses, known_zero, lost = mmse_part(args)
+    if "irc" in parts:
+        misses += irc_part(args)
+    if "interp" in parts:
+        misses += interp_part(args)
 
     if misses:
         print("accuracy: MISS on " + ", ".join(misses))
