@@ -101,7 +101,7 @@ dv/tb/tests.txt, run by make test.
        is refused with PSLVERR and a sticky overflow bit when queued, started
        and unpopped entries together reach 16. A transfer never waits for a
        record. Only a window write or a push can wait, for the copy of the
-       previous push into the queue (at most 6 wait states).
+       previous push into the queue (at most 8 wait states).
      - reg_overflow, limits_flush_soft_reset, soft_reset_four_jobs,
        reg_push_back_to_back; dv/formal/regs_queue.sby
    * - DR8

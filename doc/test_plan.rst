@@ -773,12 +773,13 @@ assertions on checks them at full size.
    * - ``regs_queue.sby`` prove
      - k-induction, k = 1
      - Entry reservation and conservation across queued, started and
-       posted entries, push and pop decisions, and window and push wait
-       states behind the copy, at most 6 cycles
+       posted entries, push and pop decisions, the window word of each
+       address, and window and push wait states behind the ten-cycle copy,
+       at most 8 cycles
    * - ``regs_queue.sby`` cover
      - cover, depth 48
-     - Entries in all three places, a refused push, a completed soft reset
-       and a push that waits for the whole copy
+     - Entries in all three places, a refused push, a completed soft reset,
+       a write of DESC19 and a push that waits for the whole copy
    * - ``job_banks.sby`` prove
      - k-induction, k = 1
      - Bank ownership, legal bank moves and the order of pairs handed from

@@ -329,7 +329,7 @@ reason.
   hand runs, over the 184,000 of the product, so these sizes serve layout
   only.
 - The formal cover of a full 16-entry queue reservation is beyond the cover
-  depth since pushes are copied over 8 cycles. Simulation reaches it
+  depth since pushes are copied over 10 cycles. Simulation reaches it
   (reg_overflow, limits_flush_soft_reset).
 - The 16 cover points listed as unreachable rest on bounds worked out from
   the specified arithmetic (one by an exhaustive check of RECIP), not on a
