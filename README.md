@@ -175,12 +175,13 @@ accumulator. With four multipliers, the previous RTL of its files gave
 oyx_demap and oyx_pack were synthesized before their AXI channels, slot
 counters and item fields were moved into shared structs and a shared
 module, and were not synthesized again. The figures of oyx_job, oyx_dma,
-oyx_aug, oyx_qrd, oyx_filt and oyx_regs are from before IRC carried the W
-slot through them. The whole-block figures below include every change.
+oyx_aug, oyx_qrd and oyx_filt are from before IRC carried the W slot through
+them. oyx_regs was synthesized with the 20-word descriptor queue, and the
+whole-block figures below are from before it.
 
 | Unit | Cells | Cell area | Macros | Worst setup slack at WC |
 |---|---|---|---|---|
-| oyx_regs | 21,511 | 3,010 um2 | 1 fakeregfile_128x64 (281 um2) | +1,441 ps |
+| oyx_regs | 25,208 | 3,558 um2 | 1 fakeregfile_128x64 and 2 fakeregfile_32x46 (485 um2) | +1,455 ps |
 | oyx_job | 19,210 | 2,733 um2 | none | +679 ps |
 | oyx_dma | 15,251 | 2,096 um2 | 4 fakeregfile_64x64 (936 um2) | +1,403 ps |
 | oyx_aug | 39,496 | 4,811 um2 | 4 fakeregfile_64x64 (936 um2) | +573 ps |
