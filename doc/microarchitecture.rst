@@ -979,7 +979,7 @@ need, takes 281 um2, and the same array in flops came to 1,288 um2 of cells
 in a Yosys mapping to the ASAP7 library.
 
 make elab reports the macro count of the whole design (16 fakeregfile_64x64,
-12 fakeregfile_32x46 and 5 fakeregfile_128x64).
+33 fakeregfile_32x46 and 8 fakeregfile_128x64).
 
 Formats
 -------
