@@ -253,3 +253,62 @@ and the budgets across the whole block. Test names are as above.
        whitening, and oyx_wht factors the next PRBs while it whitens and
        folds the current ones.
      - perf_slot_irc
+
+Filter interpolation
+--------------------
+
+The interpolation part of the plan was reviewed before its design by one
+reviewer who had no part in it, working ordinary operation, limits, errors
+and mode changes, and the budgets across the whole design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 34 18
+
+   * - Name
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - INT1
+     - Job A (8 x 8, INTERP, S = 1, one PRB) runs ahead of job B, whose first
+       pair waits for a bank. The stage reads A's only pair and eq sends its
+       report items, so a bank released after the stage's reads is freed
+       before any of A's REs has been issued. filt writes B's rows and flags
+       into it, A's end-of-job marker is lost, its record is never posted,
+       and B, ABORT and SOFT_RESET all wait behind it. A killed pair, which
+       makes no stage reads, does the same.
+     - High
+     - A bank is released at the same point as without interpolation, after
+       the pair's last item has been issued. The stage reads only FULL and
+       EQ_READING banks, which the QR side never writes, and nothing of a
+       released bank is read afterwards.
+     - interp_b2b_one_prb_s1, interp_b2b_one_prb_s12,
+       interp_killed_pair_s1, interp_killed_pair_s12,
+       interp_killed_pair_read_error; dv/formal/job_banks.sby
+   * - INT2
+     - 8 x 8, 256-QAM, layer 3 at -36 dB SINR in occasion 0 (weight 0, row
+       live, gain about 4,000) and +6 dB in occasion 1. Calling a zero-weight
+       layer dead makes symbols 3 to 10 give x = 0 while the floating-point
+       mix gives noise of about 4,000 symbol energies, and the mean symbol
+       error of the set comes to about -13 dB.
+     - High
+     - A layer is dead only by the rule of the specification (singular task,
+       or MSE at or above 1). A live layer with weight 0 is mixed like any
+       other, and the reference takes the dead flags from the model.
+     - make accuracy (interpolation set); make corners;
+       interp_dead_one_task, interp_zero_weight_layer
+   * - INT3
+     - At 0 Hz with exact H both occasions give identical rows, so every
+       interpolated symbol equals the SPLIT result, and a target of
+       interpolation always lower fails on every run.
+     - Medium
+     - Interpolation must be lower at every nonzero Doppler value, and equal
+       at 0 Hz with exact H.
+     - make accuracy (interpolation against SPLIT for each Doppler value)
+
+The reviewer found the stage's time sound at every shape, the INTERP slot job
+at about 161,300 cycles with the busy figures unchanged, a late bank costing
+up to about 40 cycles, the 20-word push at 10 cycles with the longest wait 8
+cycles, and the mixing arithmetic exact at weights 0 and 128. The area limit
+of 4% was found at risk if the symbol filters are built from flops.
