@@ -32,7 +32,7 @@ ifeq ($(OYX_UNIT),oyx_eq)
 export VERILOG_TOP_PARAMS = LayersPerCycle 1
 endif
 
-# Parts of the units that stay too large at reduced size
+# Parts of the units that stay above the cell limit of make pnr
 # A part named after a module is that module alone. A part named <unit>_rest
 # is the unit with every instance of the OYX_CUT modules removed, their pins
 # becoming ports of the part. The multiply-accumulate array of oyx_eq is cut
@@ -63,6 +63,32 @@ export OYX_KEEP = k1_q[131:0] k2_q[131:0] k3_q[131:0]
 endif
 ifeq ($(OYX_UNIT),oyx_eq_mul_hi)
 export OYX_KEEP = k1_q[263:132] k2_q[263:132] k3_q[263:132]
+endif
+
+# oyx_wht keeps its product size. oyx_wht_rest holds the fold and the W store,
+# the factor is cut at its operation sequencer, and the MAC array like that of
+# oyx_eq, at its operand registers and complex products (term_q), two lanes of
+# products in each half.
+ifeq ($(OYX_UNIT),oyx_wht_rest)
+OYX_TOP = oyx_wht
+export OYX_CUT = oyx_wht_stage oyx_wht_factor oyx_wht_mac
+endif
+ifeq ($(OYX_UNIT),oyx_wht_factor_rest)
+OYX_TOP = oyx_wht_factor
+export OYX_CUT = oyx_wht_factor_seq
+endif
+ifneq ($(filter oyx_wht_mac_rest oyx_wht_mul_lo oyx_wht_mul_hi,$(OYX_UNIT)),)
+OYX_TOP = oyx_wht_mac
+export OYX_CUT_REGS = a_q b_q ab_q c_q dmc_q cpd_q term_q
+endif
+ifeq ($(OYX_UNIT),oyx_wht_mac_rest)
+export OYX_KEEP = req_ready_o w_re_o w_raddr_o rsp_valid_o rsp_o a_q b_q ab_q c_q dmc_q cpd_q
+endif
+ifeq ($(OYX_UNIT),oyx_wht_mul_lo)
+export OYX_KEEP = term_q[231:0]
+endif
+ifeq ($(OYX_UNIT),oyx_wht_mul_hi)
+export OYX_KEEP = term_q[463:232]
 endif
 endif
 

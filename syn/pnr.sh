@@ -6,9 +6,11 @@ cd "$(dirname "$0")/.."
 root=$(pwd)
 work=$root/build/pnr
 max_cells=${PNR_MAX_CELLS:-40000}
-# oyx_qrd and oyx_eq are laid out in the parts of syn/config.mk
+# oyx_qrd, oyx_eq and oyx_wht are laid out in the parts of syn/config.mk
 units=${PNR_UNITS:-"oyx_regs oyx_job oyx_dma oyx_aug oyx_rsqrt oyx_qrd_rest oyx_qrd_lane oyx_filt
-  oyx_fbuf oyx_eq_rest oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi oyx_demap oyx_pack"}
+  oyx_fbuf oyx_eq_rest oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi oyx_demap oyx_pack
+  oyx_wht_rest oyx_wht_stage oyx_wht_factor_rest oyx_wht_factor_seq oyx_wht_mac_rest
+  oyx_wht_mul_lo oyx_wht_mul_hi"}
 
 # Print the table of routed units from their reports, and fail on a unit
 # without one
