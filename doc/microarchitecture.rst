@@ -1061,8 +1061,9 @@ the cell area.
      - +792
 
 The reduced equalizer is above the 40,000-cell limit of make pnr, so it is
-laid out as the four parts that the README lists. The sample select, the output
-FIFO and the item pipeline do not shrink with either setting.
+laid out as the four parts that the physical design document lists. The
+sample select, the output FIFO and the item pipeline do not shrink with
+either setting.
 
 On the reduced harness, 41 of the 42 tests of the top, wide, corner,
 recovery and slot groups of dv/tb/tests.txt pass bit-exact.

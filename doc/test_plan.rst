@@ -735,9 +735,10 @@ busy. The coverage of the unit testbenches is not measured.
 Reduced layout sizes
 --------------------
 
-``make pnr`` lays out oyx_qrd with two lanes, oyx_eq with one layer per
-cycle and oyx_demap with one layer. ``make test`` runs these settings after
-the product tests: ``dv/unit/qrd`` with ``LANES=2``, and the tests of
+``make pnr`` lays out oyx_qrd with two lanes and oyx_eq with one layer per
+cycle, and oyx_demap can be laid out with one layer. ``make test`` runs
+these settings after the product tests: ``dv/unit/qrd`` with ``LANES=2``,
+and the tests of
 ``dv/tb/tests_reduced.txt`` on a top level built in ``build/tb_reduced``
 with ``PARAMS="QrdLanes=2 EqLayersPerCycle=1 DemapLayers=1"``. A two-lane
 QR engine takes N up to 2, so the list holds only jobs with N of 1 or 2: 2x2

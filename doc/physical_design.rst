@@ -1,0 +1,558 @@
+Oyonnax-MIMO physical design
+============================
+
+The block is implemented on the ASAP7 PDK with the OpenROAD flow scripts, on
+one clock of 2,604 ps (384 MHz) that also times the APB and AXI ports. One
+flow configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``)
+serve the whole block and every unit or part that is laid out alone.
+``make synth`` synthesizes the whole block flat at the product size and
+times it at the slow corner (WC) before placement. ``make pnr`` lays the
+block out unit by unit, because routing takes about 10 GB for 30,000 cells
+here and a machine has 24 GB. The QR engine and the equalizer are laid out
+at reduced sizes, and a unit that stays above the 40,000 cells that
+``make pnr`` accepts is laid out in parts. The top level that joins the
+units is not laid out.
+
+Running the flow
+----------------
+
+Both scripts need the OpenROAD flow scripts in ``$FLOW_HOME`` and work in
+``build/syn`` and ``build/pnr``. Each step writes its log there and prints
+its peak memory and run time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Command
+     - What it does
+   * - ``make synth``
+     - Synthesizes the whole block at the product size, then counts cells,
+       area and macros and times the data paths at WC
+   * - ``SYNTH_UNIT=oyx_eq make synth``
+     - The same for one unit alone, with the port budgets of the SDC on its
+       own ports
+   * - ``make pnr``
+     - Synthesizes, places, routes and checks every unit and part of
+       ``syn/pnr.sh`` one after the other, then prints the table of results
+   * - ``PNR_UNITS="oyx_eq_rest oyx_demap" make pnr``
+     - The same for the listed units or parts only
+   * - ``PNR_CORES=4 make pnr``
+     - Runs the flow steps with 4 threads instead of 3
+   * - ``make pnr-table``
+     - Prints the table of results from the reports in ``build/pnr``, and
+       fails on a unit or part without a report or with a failed check
+   * - ``make gl-test``, ``make gl-reset``
+     - Simulates the netlist of ``make synth`` (see Netlist checks)
+
+``make pnr`` checks the cell count after synthesis and does not lay out a
+unit above 40,000 cells (``PNR_MAX_CELLS``). After routing, each unit must
+have every net routed, no router violation and no negative setup or hold
+slack at WC and at the fast corner (BC). Hold is repaired to a margin of
+20 ps, because detailed routing moves the slack of the shortest paths by a
+few picoseconds after the last repair.
+
+Constraints
+-----------
+
+Every input and output gets a delay of at most 20% and at least 5% of the
+period, so a path from or to a port keeps 80% of the cycle and hold is
+checked against an early arrival. The reset input is timed like any other,
+because its release is synchronized inside the block. Inputs are driven by a
+BUFx2 cell and outputs carry a load of 3.9 fF.
+
+When a unit is laid out alone, an input that comes from another unit gets
+100 ps more minimum delay, for the clock insertion delay of the register
+that drives it. This is below the earliest register clock that the trees of
+oyx_dma, oyx_fbuf and oyx_pack reach at BC (103 ps in oyx_pack). The reset,
+APB and AXI ports keep the 5%, so the whole block is timed as before. A part
+gets the same budgets on its ports as a unit, so a path that crosses a cut
+between two parts is given 20% of the period outside the part on each side.
+
+Before placement only data paths are timed, because the resets are not
+buffered until the layout builds their tree. ``syn/synth_report.tcl``
+buffers the ports and the nets of high fanout and applies no wire load, so
+its slack estimates the logic alone.
+
+Synthesis
+---------
+
+The whole block synthesized flat by ``make synth`` has 587,256 standard
+cells on 75,574 um2 and 55 register file macros on 9,159 um2, 84,732 um2 in
+all. Its worst setup slack at WC before placement is +18 ps (a QR lane
+product into its accumulator), and no endpoint fails, so the total negative
+slack is 0. Synthesis took 68 minutes with a peak of 2.7 GB, on a machine
+shared with other jobs. It was run on the IRC RTL before the last two
+changes of oyx_wht. The fold now holds one bank done instead of two, which
+removes a few flops, and a factor assertion moved, which synthesis does not
+see. On the release 1.0 RTL, before IRC and the three-multiplier QR lanes,
+the same run gave 504,447 cells on 64,999 um2 and +82 ps.
+
+Each unit synthesized alone at the product size (``SYNTH_UNIT=<unit> make
+synth``) gives the figures below: standard cells and their area, macros,
+and the worst setup slack at WC before placement. Every unit meets the
+clock with the port budgets applied to its own ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 40 20
+
+   * - Unit
+     - Cells
+     - Cell area
+     - Macros
+     - Worst setup slack at WC
+   * - oyx_regs
+     - 21,511
+     - 3,010 um2
+     - 1 fakeregfile_128x64 (281 um2)
+     - +1,441 ps
+   * - oyx_job
+     - 19,210
+     - 2,733 um2
+     - none
+     - +679 ps
+   * - oyx_dma
+     - 15,251
+     - 2,096 um2
+     - 4 fakeregfile_64x64 (936 um2)
+     - +1,403 ps
+   * - oyx_aug
+     - 39,496
+     - 4,811 um2
+     - 4 fakeregfile_64x64 (936 um2)
+     - +573 ps
+   * - oyx_rsqrt
+     - 20,949
+     - 2,693 um2
+     - none
+     - +816 ps
+   * - oyx_qrd
+     - 175,979
+     - 22,236 um2
+     - 6 fakeregfile_64x64 (1,404 um2)
+     - +220 ps
+   * - oyx_filt
+     - 29,529
+     - 4,017 um2
+     - 2 fakeregfile_64x64 (468 um2)
+     - +910 ps
+   * - oyx_fbuf
+     - 4,791
+     - 818 um2
+     - 12 fakeregfile_32x46 (1,226 um2)
+     - +1,689 ps
+   * - oyx_eq
+     - 114,412
+     - 14,876 um2
+     - 4 fakeregfile_128x64 (1,124 um2)
+     - +658 ps
+   * - oyx_demap
+     - 38,300
+     - 4,544 um2
+     - none
+     - +445 ps
+   * - oyx_pack
+     - 13,493
+     - 1,754 um2
+     - none
+     - +1,018 ps
+   * - oyx_wht
+     - 106,647
+     - 13,354 um2
+     - 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2)
+     - +171 ps
+
+Not every unit was synthesized on the current RTL. oyx_qrd was synthesized
+after its lanes moved to three real multipliers per complex product, and its
+worst path is the lane accumulator. With four multipliers, the previous RTL
+of its files gave 202,901 cells on 25,506 um2 and +219 ps. oyx_dma, oyx_eq,
+oyx_demap and oyx_pack were synthesized before their AXI channels, slot
+counters and item fields were moved into shared structs and a shared
+module, and were not synthesized again. The figures of oyx_job, oyx_dma,
+oyx_aug, oyx_qrd, oyx_filt and oyx_regs are from before IRC carried the W
+slot through them. The whole-block figures above include every change.
+
+Memories
+--------
+
+``make elab`` lists 55 macros, 22 of them in oyx_wht (its staging ring, W
+store and row FIFO, whose use of their bits has not been counted). The RAMs
+of the other units use 106,496 of the 124,160 bits placed in their 33
+macros. The H and noise staging of oyx_aug needs 36 of its 64 rows, because
+no smaller register file is in the platform. The filter row entries of
+oyx_filt use 112 of 128 bits a row, and the filter banks need 8,192 of the
+17,664 bits of their twelve 32 x 46 macros, the smallest set that reads 512
+bits a cycle. The descriptor queue, the QR matrix store, the IQ buffer and
+the write buffer use every bit.
+
+Netlist checks
+--------------
+
+The synthesized netlist of the whole block runs job_2x2_qpsk_start to a pass
+in 2,293 cycles (``make gl-test``), and leaves reset from unknown state with
+every control output known (``make gl-reset``, Icarus, 203 cycles).
+``make gl-test`` has Yosys replace every cell by the gates of its PDK model
+before Verilator reads the netlist, because Verilator inlines cell instances
+in a time that grows much faster than their number. On this netlist the
+flattening took 6 minutes with a peak of 8.6 GB, Verilator 12 minutes, the
+C++ at -O0 on 8 cores 2.5 minutes and the test 14 seconds, 21 minutes in
+all.
+
+Reduced sizes and parts
+-----------------------
+
+``make pnr`` sets ``OYX_LAYOUT=1``, and ``syn/config.mk`` then lays out
+oyx_qrd with two lanes (N up to 2) and oyx_eq with one layer per cycle,
+because their product sizes are far beyond what routes in the memory of one
+machine. Every other unit, oyx_demap and oyx_wht among them, is laid out at
+its product size. ``make synth`` always keeps the product size.
+
+oyx_qrd at two lanes (58,351 cells with the earlier four-multiplier lanes),
+oyx_eq at one layer per cycle (66,296 cells) and oyx_wht (106,647 cells) are
+still above the 40,000-cell limit, so they are laid out in parts. You select
+a part like a unit (``PNR_UNITS=oyx_eq_mul_lo make pnr``), ``syn/config.mk``
+gives its parameters, and ``syn/cut.tcl`` cuts it out of its unit after
+elaboration, so every part comes from the product RTL. A part named after a
+module is that module alone. A part ending in _rest is its unit with the
+listed submodules removed, and their pins become ports of the part. A
+multiply-accumulate array can instead be cut at registers
+(``OYX_CUT_REGS``). Each cut register then drives an output of the part, its
+loads read an input, and each part keeps only the logic that drives its own
+outputs (``OYX_KEEP``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Unit
+     - Parts
+     - Cells at synthesis
+   * - oyx_qrd, two lanes
+     - oyx_qrd_rest (sequencer, store, pivot chain), oyx_qrd_lane (lane 0)
+     - 14,607 and 18,742
+   * - oyx_eq, one layer per cycle
+     - oyx_eq_rest (control, IQ buffer, output FIFO), oyx_eq_mac_rest
+       (sample selection, operand sums, adder tree, scaling), oyx_eq_mul_lo
+       and oyx_eq_mul_hi (the 24 multipliers with their product registers,
+       half of the antennas each)
+     - 12,592, 13,220, 22,517 and 22,517
+
+Lane 1 of oyx_qrd at two lanes, the same module with Index 1, is in no part.
+The MAC array oyx_eq_mac is cut at its operand registers (coef_terms_q,
+sample_terms_q) and product registers (k1_q, k2_q, k3_q). Cells are counted
+by the synthesis step of ``PNR_UNITS=<part> make pnr``, and include the
+macros. ``syn/synth_report.tcl`` run on that synthesis finds every part
+meeting the clock at WC before placement, with a worst setup slack of
++472 ps in each half of the multipliers. These parts were synthesized on
+commit 9c0d88d, which is the release 1.0 RTL with the three-multiplier QR
+lanes, before IRC.
+
+Parts of the whitening unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+oyx_wht is laid out at its product size in the seven parts below. Each stays
+below 25,000 cells, so that two parts can be routed side by side on one
+machine. The staging ring and the operation sequencer of the factor are
+their own modules alone. The factor is cut at its sequencer, which holds the
+L store, so oyx_wht_factor_rest keeps the factor control, the covariance
+reads and the exact sums with their roundings. The MAC array is cut like
+that of oyx_eq, at its operand registers (a_q, b_q, ab_q, c_q, dmc_q, cpd_q)
+and at its complex products (term_q), and each half of the multipliers forms
+the products of two lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 34 12 20 14
+
+   * - Part
+     - Contents
+     - Cells at synthesis
+     - Macros
+     - Worst setup slack at WC
+   * - oyx_wht_rest
+     - oyx_wht without the staging, factor and MAC array: the fold with its
+       row FIFO, the W store and the outcome of each W slot
+     - 23,516
+     - 3 fakeregfile_128x64, 7 fakeregfile_32x46
+     - +949 ps
+   * - oyx_wht_stage
+     - Staging ring and head unit
+     - 17,585
+     - 12 fakeregfile_32x46
+     - +491 ps
+   * - oyx_wht_factor_rest
+     - Factor control, covariance reads, exact sums and pivots
+     - 18,750
+     - none
+     - +176 ps
+   * - oyx_wht_factor_seq
+     - Operation sequencer of the factor with the L store
+     - 12,874
+     - none
+     - +1,054 ps
+   * - oyx_wht_mac_rest
+     - Grant, coefficient select, operand sums and accumulators
+     - 16,972
+     - none
+     - +946 ps
+   * - oyx_wht_mul_lo
+     - Multipliers and complex products of lanes 0 and 1
+     - 17,569
+     - none
+     - +475 ps
+   * - oyx_wht_mul_hi
+     - Multipliers and complex products of lanes 2 and 3
+     - 17,443
+     - none
+     - +515 ps
+
+Each part was synthesized by the synthesis step of ``make pnr`` alone, the
+same command that ``syn/pnr.sh`` runs for it, in ``build/pnr``::
+
+   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
+     WORK_HOME=$PWD/build/pnr NUM_CORES=2 TMPDIR=/tmp OYX_LAYOUT=1 \
+     OYX_UNIT=oyx_wht_mul_lo synth
+
+followed by ``syn/synth_report.tcl`` through the ``run`` target of the flow,
+as ``make synth`` does. Cells are counted like those of the other parts,
+macros included, and the slack is that of the data paths at WC before
+placement. Every part meets the clock, and none has been laid out. The
+figures are of the oyx_wht RTL of release 1.1 (commit bb08184), and they
+will change when the area of oyx_wht is reduced (see the known issues in the
+README).
+
+The parts add up to more than the 106,647 cells of the whole unit, for two
+reasons. About 8,300 cells of oyx_wht_rest are buffers on nets that only
+pass through it: the job contexts to the staging and the factor, and the MAC
+requests and sums between the cut modules. In a layout of the whole unit
+these are wires. A part is also synthesized without the logic around it, so
+nothing is optimized across a cut.
+
+The worst path of oyx_wht_factor_rest
+(+176 ps) runs through the part without a register, from an output of the
+sequencer to the W store write data, so its slack rests on the 20% budgets
+of both ports.
+
+Layout results
+--------------
+
+The table lists every unit and part that ``make pnr`` lays out, in its
+order. Routed ones were each run by ``PNR_UNITS=<unit> make pnr``, and the
+figures are those of ``syn/pnr_report.tcl``. Cells and area include the
+macros, the clock tree and the buffers added by the flow, and utilization is
+that area over the core area. The RTL column gives the commit that each
+layout was run on, and none of them is the current RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 9 8 10 9 14 14 20
+
+   * - Unit or part
+     - RTL
+     - Cells
+     - Area
+     - Utilization
+     - Setup WC / BC
+     - Hold WC / BC
+     - Result
+   * - oyx_regs
+     - ab6a1f9
+     - 21,678
+     - 3,412 um2
+     - 41.6%
+     - +1,112 / +1,766 ps
+     - +62.6 / +18.6 ps
+     - routed, no DRC, pass
+   * - oyx_job
+     - ab6a1f9
+     - 23,699
+     - 3,146 um2
+     - 46.3%
+     - +580 / +1,115 ps
+     - +54.5 / +39.8 ps
+     - routed, no DRC, pass
+   * - oyx_dma
+     - ab6a1f9
+     - 18,427
+     - 3,323 um2
+     - 44.1%
+     - +1,197 / +1,740 ps
+     - +75.1 / +21.8 ps
+     - routed, no DRC, pass
+   * - oyx_aug
+     - ab6a1f9
+     -
+     -
+     -
+     - +320 ps at WC after CTS
+     - +20.0 ps at WC after CTS
+     - not laid out, placed with its clock tree but not routed
+   * - oyx_rsqrt
+     - 949946a
+     - 20,627
+     - 2,709 um2
+     - 40.4%
+     - +880 / +1,480 ps
+     - +57.5 / +29.6 ps
+     - routed, no DRC, pass
+   * - oyx_qrd_rest
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_qrd_lane
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_filt
+     - ab6a1f9
+     - 32,564
+     - 4,805 um2
+     - 43.0%
+     - +773 / +1,439 ps
+     - +50.8 / +11.8 ps
+     - routed, no DRC, pass
+   * - oyx_fbuf
+     - 1d495d9
+     - 8,058
+     - 2,323 um2
+     - 45.7%
+     - +1,104 / +1,644 ps
+     - +40.6 / +41.0 ps
+     - routed, no DRC, pass
+   * - oyx_eq_rest
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_eq_mac_rest
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_eq_mul_lo
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_eq_mul_hi
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_demap
+     - ab6a1f9
+     - 36,810
+     - 4,500 um2
+     - 39.7%
+     - +373 / +1,318 ps
+     - +67.0 / +32.0 ps
+     - routed, no DRC, pass
+   * - oyx_pack
+     - ab6a1f9
+     - 13,849
+     - 1,821 um2
+     - 41.8%
+     - +838 / +1,426 ps
+     - +31.6 / +40.2 ps
+     - routed, no DRC, pass
+   * - oyx_wht_rest
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_wht_stage
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_wht_factor_rest
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_wht_factor_seq
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_wht_mac_rest
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_wht_mul_lo
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+   * - oyx_wht_mul_hi
+     -
+     -
+     -
+     -
+     -
+     -
+     - not laid out
+
+Commit ab6a1f9 is the last RTL change of release 1.0. oyx_rsqrt and oyx_fbuf
+were routed on earlier commits of the release candidate, whose sources of
+these two units are the same as in release 1.0, apart from a comment in the
+seed table of oyx_rsqrt.
+oyx_rsqrt, oyx_fbuf, oyx_job, oyx_pack and oyx_filt were routed with the SDC
+before commit 1af3c64, which did not yet add the 100 ps to the minimum delay
+of unit inputs. A layout that meets hold under the earlier SDC also meets it
+under the current one, because only those minimum delays changed. oyx_demap
+was routed with the current SDC, and its route step took 108 minutes with a
+peak of 11.6 GB, with 4 router threads (``PNR_CORES=4``).
+
+Since release 1.0, IRC added the W slot to oyx_job, oyx_dma and oyx_filt,
+record word 6 to oyx_regs, a fourth client to oyx_rsqrt and the W slot
+fields to the filter row that oyx_fbuf takes. oyx_dma took the shared AXI
+structs and slot counters, and oyx_demap and oyx_pack the shared item
+header. None of these units was laid out again.
+
+oyx_aug was placed and given its clock tree by ``make pnr``, with no
+negative slack at WC after CTS (setup +320 ps, and hold +20.0 ps with the
+20 ps hold margin), but it has not been routed, because a route of this
+size takes about 2 hours here. The parts of oyx_qrd, oyx_eq and oyx_wht have been
+synthesized but not laid out, and lane 1 of oyx_qrd at two lanes is in no
+part.

@@ -64,9 +64,10 @@ bit-exact C++ model ships with it.
   and the QR lanes form each complex product with three real multipliers.
 
 The ports, registers, memory layouts and records are specified in
-[doc/interface.rst](doc/interface.rst), and the units and the exact
-arithmetic in [doc/microarchitecture.rst](doc/microarchitecture.rst). The
-register header for software is [sw/oyx_regs.h](sw/oyx_regs.h).
+[doc/interface.rst](doc/interface.rst), the units and the exact arithmetic in
+[doc/microarchitecture.rst](doc/microarchitecture.rst), and synthesis and
+layout in [doc/physical_design.rst](doc/physical_design.rst). The register
+header for software is [sw/oyx_regs.h](sw/oyx_regs.h).
 
 ## Repository
 
@@ -81,7 +82,7 @@ register header for software is [sw/oyx_regs.h](sw/oyx_regs.h).
 | dv/formal/ | SymbiYosys proofs |
 | dv/mutants/ | Table of deliberate one-line test faults |
 | dv/gl/ | Gate-level checks of the synthesized netlist |
-| doc/ | Specification, microarchitecture, design review, test plan |
+| doc/ | Specification, microarchitecture, physical design, design review, test plan |
 | syn/ | Synthesis and layout configuration for the OpenROAD flow on ASAP7 |
 | sw/ | Register header |
 
@@ -116,7 +117,7 @@ The targets are:
 | formal | SymbiYosys proofs of the descriptor queue, bank ownership, job slots, W slots and AXI counters |
 | mutants | The mutant table, each fault applied to a copy and run against its test |
 | synth, pnr | Synthesis and layout with the OpenROAD flow (outside CI) |
-| pnr-table | Table of the routed units from their reports, failing on a unit without one |
+| pnr-table | Table of the laid-out units and parts from their reports, failing on one without a report or with a failed check |
 | gl-test, gl-reset | The synthesized netlist of make synth runs job_2x2_qpsk_start in Verilator, and leaves reset from unknown state with every control output known in Icarus (outside CI) |
 
 The top-level tests run with random AXI latency up to 200 cycles, random
@@ -146,7 +147,7 @@ memory and every completion record with the model.
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 37 rows: 34 killed, 1 proved equivalent by eqy, 2 waived | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
 | oyx_wht standard-cell area against the block's | at most 10% | 17.7% (13,354 of 75,574 um2, known issue) | make synth |
-| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 8 of 12 pass, oyx_aug and oyx_wht not routed, oyx_qrd and oyx_eq split into parts that are not yet laid out (table below, known issue) | make pnr |
+| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 8 of 12 pass, on the release 1.0 RTL. oyx_aug, oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
 
@@ -156,117 +157,27 @@ SINR figures over all 2,500.
 
 ## Synthesis and layout
 
-The clock is 2,604 ps (384 MHz). syn/constraint.sdc gives every port an
-input or output delay of 20% of the period at most and 5% at least. When a
-unit is laid out alone, an input that comes from another unit gets 100 ps
-more minimum delay, for the clock insertion delay of the register that drives
-it. The reset, APB and AXI ports keep 5%. make synth times data paths at
-the slow corner (WC) before placement, and make pnr lays out one unit at a
-time from syn/config.mk and checks every net routed, no router violation and
-no negative setup or hold slack at WC and BC.
+make synth synthesizes the whole block flat at the product size and times it
+at the slow corner before placement. make pnr lays the block out unit by
+unit from syn/config.mk and syn/constraint.sdc, and checks every net routed,
+no router violation and no negative setup or hold slack at the slow and fast
+corners. It lays out oyx_qrd with two lanes and oyx_eq with one layer per
+cycle, and every other unit at its product size. oyx_qrd, oyx_eq and oyx_wht
+are still above the 40,000 cells that make pnr accepts, so they are laid out
+in parts cut from the product RTL. The constraints, the figures of every
+unit and part and the RTL each was run on are given in
+[doc/physical_design.rst](doc/physical_design.rst).
 
-Each unit synthesized alone at the product size (`SYNTH_UNIT=<unit> make
-synth`), standard cells and their area, macros, and the worst setup slack at
-WC before placement. Every unit meets the clock with the port budgets
-applied to its own ports. oyx_qrd was synthesized after its lanes moved to
-three real multipliers per complex product, and its worst path is the lane
-accumulator. With four multipliers, the previous RTL of its files gave
-202,901 cells on 25,506 um2 and +219 ps in make synth. oyx_dma, oyx_eq,
-oyx_demap and oyx_pack were synthesized before their AXI channels, slot
-counters and item fields were moved into shared structs and a shared
-module, and were not synthesized again. The figures of oyx_job, oyx_dma,
-oyx_aug, oyx_qrd, oyx_filt and oyx_regs are from before IRC carried the W
-slot through them. The whole-block figures below include every change.
+make pnr does not pass. Eight units are routed and pass, all of them on the
+release 1.0 RTL, and the other four are not routed:
 
-| Unit | Cells | Cell area | Macros | Worst setup slack at WC |
-|---|---|---|---|---|
-| oyx_regs | 21,511 | 3,010 um2 | 1 fakeregfile_128x64 (281 um2) | +1,441 ps |
-| oyx_job | 19,210 | 2,733 um2 | none | +679 ps |
-| oyx_dma | 15,251 | 2,096 um2 | 4 fakeregfile_64x64 (936 um2) | +1,403 ps |
-| oyx_aug | 39,496 | 4,811 um2 | 4 fakeregfile_64x64 (936 um2) | +573 ps |
-| oyx_rsqrt | 20,949 | 2,693 um2 | none | +816 ps |
-| oyx_qrd | 175,979 | 22,236 um2 | 6 fakeregfile_64x64 (1,404 um2) | +220 ps |
-| oyx_filt | 29,529 | 4,017 um2 | 2 fakeregfile_64x64 (468 um2) | +910 ps |
-| oyx_fbuf | 4,791 | 818 um2 | 12 fakeregfile_32x46 (1,226 um2) | +1,689 ps |
-| oyx_eq | 114,412 | 14,876 um2 | 4 fakeregfile_128x64 (1,124 um2) | +658 ps |
-| oyx_demap | 38,300 | 4,544 um2 | none | +445 ps |
-| oyx_pack | 13,493 | 1,754 um2 | none | +1,018 ps |
-| oyx_wht | 106,647 | 13,354 um2 | 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2) | +171 ps |
-
-The whole block synthesized flat by make synth has 587,256 standard cells
-on 75,574 um2 and 55 register file macros on 9,159 um2, 84,732 um2 in all.
-Its worst setup slack at WC before placement is +18 ps (a QR lane product
-into its accumulator), and no endpoint fails, so TNS is 0. Synthesis took
-68 minutes with a peak of 2.7 GB, on a machine shared with other jobs. It
-was run on the IRC RTL before the last two changes of oyx_wht: the fold now
-holds one bank done instead of two, which removes a few flops, and a factor
-assertion moved, which synthesis does not see. On the release RTL, before IRC and the
-three-multiplier QR lanes, the same run gave 504,447 cells on 64,999 um2 and
-+82 ps.
-
-The synthesized netlist of the whole block runs job_2x2_qpsk_start to a pass
-in 2,293 cycles (make gl-test), and leaves reset from unknown state with
-every control output known (make gl-reset, Icarus, 203 cycles). make gl-test
-has Yosys replace every cell by the gates of its PDK model before Verilator
-reads the netlist, because Verilator inlines cell instances in a time that
-grows much faster than their number. On this netlist the flattening took
-6 minutes with a peak of 8.6 GB, Verilator 12 minutes, the C++ at -O0 on
-8 cores 2.5 minutes and the test 14 seconds, 21 minutes in all.
-
-make elab lists 55 macros, 22 of them in oyx_wht (its staging ring, W store
-and row FIFO, whose use of their bits has not been counted). The RAMs of the
-other units use 106,496 of the 124,160 bits placed in their 33 macros. The H and noise staging of oyx_aug needs 36 of its 64 rows,
-because no smaller register file is in the platform, the filter row entries
-of oyx_filt use 112 of 128 bits a row, and the filter banks need 8,192 of
-the 17,664 bits of their twelve 32 x 46 macros, the smallest set that reads
-512 bits a cycle. The descriptor queue, the QR matrix store, the IQ buffer
-and the write buffer use every bit.
-
-make pnr lays out oyx_qrd with two lanes (N up to 2) and oyx_eq with one
-layer per cycle, because the product sizes are far beyond what routes in the
-memory of one machine. Even so, they stay above the 40,000 cells that make
-pnr accepts, so they are laid out in parts. You select a part like a unit
-(`PNR_UNITS=oyx_eq_mul_lo make pnr`), syn/config.mk gives its parameters,
-and syn/cut.tcl cuts it out of its unit after elaboration, so every part
-comes from the product RTL. A part ending in _rest is its unit with the
-listed submodules removed, and their pins become ports of the part. The MAC
-array oyx_eq_mac is cut at its operand registers (coef_terms_q,
-sample_terms_q) and product registers (k1_q, k2_q, k3_q). Each part gets the
-port budgets of syn/constraint.sdc like a unit, so a path that crosses a cut
-is given 20% of the period outside the part on each side.
-
-| Unit | Parts | Cells at synthesis | Not in any part |
-|---|---|---|---|
-| oyx_qrd, two lanes | oyx_qrd_rest (sequencer, store, pivot chain), oyx_qrd_lane (lane 0) | 14,607 and 18,742 | lane 1, the same module with Index 1 |
-| oyx_eq, one layer per cycle | oyx_eq_rest (control, IQ buffer, output FIFO), oyx_eq_mac_rest (sample selection, operand sums, adder tree, scaling), oyx_eq_mul_lo and oyx_eq_mul_hi (the 24 multipliers with their product registers, half of the antennas each) | 12,592, 13,220, 22,517 and 22,517 | nothing |
-
-Cells are counted by the synthesis step of `PNR_UNITS=<part> make pnr`, and
-syn/synth_report.tcl run on that synthesis finds every part meeting the
-clock at WC before placement (worst setup slack +472 ps, in each half of the
-multipliers). The units routed, each by `PNR_UNITS=<unit> make pnr`:
-
-| Unit | Cells | Area | Utilization | Setup WC / BC | Hold WC / BC | Result |
-|---|---|---|---|---|---|---|
-| oyx_regs | 21,678 | 3,412 um2 | 41.6% | +1,112 / +1,766 ps | +62.6 / +18.6 ps | routed, no DRC, pass |
-| oyx_job | 23,699 | 3,146 um2 | 46.3% | +580 / +1,115 ps | +54.5 / +39.8 ps | routed, no DRC, pass |
-| oyx_dma | 18,427 | 3,323 um2 | 44.1% | +1,197 / +1,740 ps | +75.1 / +21.8 ps | routed, no DRC, pass |
-| oyx_rsqrt | 20,627 | 2,709 um2 | 40.4% | +880 / +1,480 ps | +57.5 / +29.6 ps | routed, no DRC, pass |
-| oyx_filt | 32,564 | 4,805 um2 | 43.0% | +773 / +1,439 ps | +50.8 / +11.8 ps | routed, no DRC, pass |
-| oyx_fbuf | 8,058 | 2,323 um2 | 45.7% | +1,104 / +1,644 ps | +40.6 / +41.0 ps | routed, no DRC, pass |
-| oyx_demap | 36,810 | 4,500 um2 | 39.7% | +373 / +1,318 ps | +67.0 / +32.0 ps | routed, no DRC, pass |
-| oyx_pack | 13,849 | 1,821 um2 | 41.8% | +838 / +1,426 ps | +31.6 / +40.2 ps | routed, no DRC, pass |
-
-Cells and area include the macros, the clock tree and the buffers added by
-the flow. oyx_rsqrt and oyx_fbuf were routed on the release sources of those
-units with the earlier SDC, which did not yet add the 100 ps to the minimum
-delay of unit inputs, and so did oyx_job, oyx_pack and oyx_filt. A layout
-that meets hold under the earlier SDC also meets it under the current one,
-because only those minimum delays changed. oyx_demap was routed on the
-release RTL with the current SDC. Its route step took 108 minutes with a
-peak of 11.6 GB, with 4 router threads (PNR_CORES=4). Every layout of the
-table is of the release RTL. Since then IRC added the W slot to oyx_job,
-oyx_dma, oyx_regs and oyx_filt, and oyx_dma took the shared AXI structs and
-slot counters, and these units were not laid out again.
+| Unit | Laid out by make pnr as | Status |
+|---|---|---|
+| oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_filt, oyx_fbuf, oyx_demap, oyx_pack | the unit at product size | routed with no DRC and no negative slack at WC and BC, on the release 1.0 RTL, and not laid out again since |
+| oyx_aug | the unit at product size | placed with its clock tree, not routed |
+| oyx_qrd | two lanes, in parts oyx_qrd_rest and oyx_qrd_lane (lane 0) | not laid out, and lane 1 is in no part |
+| oyx_eq | one layer per cycle, in parts oyx_eq_rest, oyx_eq_mac_rest, oyx_eq_mul_lo and oyx_eq_mul_hi | not laid out |
+| oyx_wht | product size, in parts oyx_wht_rest, oyx_wht_stage, oyx_wht_factor_rest, oyx_wht_factor_seq, oyx_wht_mac_rest, oyx_wht_mul_lo and oyx_wht_mul_hi | not laid out |
 
 ## Known issues
 
@@ -275,15 +186,16 @@ reason.
 
 - oyx_wht's standard-cell area is 13,354 um2 (`SYNTH_UNIT=oyx_wht make
   synth`), 17.7% of the block's 75,574 um2 (make synth), against a target
-  of at most 10%. Most of
-  it is the four-lane MAC array of twelve real multipliers and its
-  accumulators, the factor's L store of 1,344 flops and its wide sums, and
-  the fold and staging registers. The factor was cut from 4,216 to 3,520
-  um2 without reaching the target. Closing it needs a narrower array or the
-  L store in a register file, which this release does not have.
+  of at most 10%. Most of it is the four-lane MAC array of twelve real
+  multipliers and its accumulators, the factor's L store of 1,344 flops and
+  its wide sums, and the fold and staging registers. The factor was cut from
+  4,216 to 3,520 um2 without reaching the target. Closing it needs a
+  narrower array or the L store in a register file, which this release does
+  not have.
 - oyx_wht has not been laid out. At 106,647 cells it is over the
-  40,000-cell limit of make pnr, and no reduced size or split of it into
-  parts is set up in syn/config.mk yet.
+  40,000-cell limit of make pnr, so it is split into seven parts, each
+  below 25,000 cells and meeting the clock at WC before placement, but none
+  of them has been laid out.
 - An exactly rank-one covariance (one interferer and no noise) can be
   whitened by its diagonal from M = 3 instead of by its floored Cholesky
   factor, because the rounding residue below a floored pivot is scaled up
@@ -301,16 +213,18 @@ reason.
   factor) survives as equivalent in every reachable state, which the eqy run
   of make mutants cannot prove for a module with free inputs, so it is
   waived with its reason, the second waiver beside row 11.
-- make pnr does not pass, because oyx_aug and the parts of oyx_qrd and
-  oyx_eq are not routed. oyx_qrd at two lanes (58,351 cells with the earlier
-  four-multiplier lanes) and oyx_eq at one layer per cycle (66,296 cells) are
-  over the 40,000-cell limit of make pnr, because routing takes about 10 GB
-  for 30,000 cells here, so they are split into the six parts of the table
-  above. Each part is within the limit
-  and meets the clock at WC before placement, but none has been laid out.
-  oyx_aug was placed and given its clock tree with no negative slack at WC
-  after CTS (setup +320 ps, hold +20.0 ps with the 20 ps hold margin), but
-  has not been routed, because a route of this size takes about 2 hours here.
+- make pnr does not pass, because oyx_aug and the parts of oyx_qrd, oyx_eq
+  and oyx_wht are not routed (Synthesis and layout above). oyx_qrd at two
+  lanes and oyx_eq at one layer per cycle are still over the 40,000-cell
+  limit of make pnr, because routing takes about 10 GB for 30,000 cells
+  here, so they are split into six parts. Each part meets the clock at WC
+  before placement, but none has been laid out, and lane 1 of oyx_qrd is in
+  no part. oyx_aug was placed and given its clock tree with no negative
+  slack at WC, but has not been routed, because a route of this size takes
+  about 2 hours here.
+- The eight routed units were laid out on the release 1.0 RTL. Each of
+  them has changed since, by IRC or by the move of its port fields into
+  shared structs, and none has been laid out again.
 - make accuracy (d): 3 of 889,509 LLRs whose floating-point LLR is at least
   1 unit are output as zero (256-QAM, 20 to 30 dB SINR, 3 of 44,037 there),
   because the 8 fraction bits of the equalized symbol give about 3 LLR units
