@@ -16,19 +16,19 @@ units=${PNR_UNITS:-"oyx_regs oyx_job oyx_dma oyx_aug oyx_rsqrt oyx_qrd_rest oyx_
 # without one
 table() {
   local unit log line missing=0
-  printf '%-15s %7s %6s %8s %6s %8s %5s %9s %9s %9s %9s %s\n' unit cells macros \
+  printf '%-19s %7s %6s %8s %6s %8s %5s %9s %9s %9s %9s %s\n' unit cells macros \
     area_um2 util unrouted drc setup_wc hold_wc setup_bc hold_bc result
   for unit in $units; do
     log=$work/logs/asap7/$unit/base/pnr_report.log
     line=$(grep -h '^pnr: summary ' "$log" 2>/dev/null | tail -1 || true)
     if [ -z "$line" ]; then
-      printf '%-15s %s\n' "$unit" "no report"
+      printf '%-19s %s\n' "$unit" "no report"
       missing=1
       continue
     fi
     set -- $line
     shift 2
-    printf '%-15s %7s %6s %8s %5s%% %8s %5s %9s %9s %9s %9s %s\n' "$@"
+    printf '%-19s %7s %6s %8s %5s%% %8s %5s %9s %9s %9s %9s %s\n' "$@"
     [ "${12}" = PASS ] || missing=1
   done
   return $missing
