@@ -206,16 +206,18 @@ Reduced sizes and parts
 oyx_qrd with two lanes (N up to 2) and oyx_eq with one layer per cycle,
 because their product sizes are far beyond what routes in the memory of one
 machine. Every other unit, oyx_demap and oyx_wht among them, is laid out at
-its product size. ``make synth`` always keeps the product size.
+its product size. ``make synth`` keeps the product size unless you give
+``VERILOG_TOP_PARAMS``.
 
 oyx_qrd at two lanes (58,351 cells with the earlier four-multiplier lanes),
-oyx_eq at one layer per cycle (66,296 cells) and oyx_wht (106,647 cells) are
-still above the 40,000-cell limit, so they are laid out in parts. You select
-a part like a unit (``PNR_UNITS=oyx_eq_mul_lo make pnr``), ``syn/config.mk``
-gives its parameters, and ``syn/cut.tcl`` cuts it out of its unit after
-elaboration, so every part comes from the product RTL. A part named after a
-module is that module alone. A part ending in _rest is its unit with the
-listed submodules removed, and their pins become ports of the part. A
+oyx_eq at one layer per cycle (66,296 cells) and oyx_wht (106,647 standard
+cells in ``make synth``) are still above the 40,000-cell limit, so they are
+laid out in parts. You select a part like a unit
+(``PNR_UNITS=oyx_eq_mul_lo make pnr``), ``syn/config.mk`` gives its
+parameters, and ``syn/cut.tcl`` cuts it out of its unit after elaboration,
+so every part comes from the product RTL. A part named after a module is
+that module alone. A part ending in _rest is its unit with the listed
+submodules removed (``OYX_CUT``), and their pins become ports of the part. A
 multiply-accumulate array can instead be cut at registers
 (``OYX_CUT_REGS``). Each cut register then drives an output of the part, its
 loads read an input, and each part keeps only the logic that drives its own
@@ -553,6 +555,6 @@ header. None of these units was laid out again.
 oyx_aug was placed and given its clock tree by ``make pnr``, with no
 negative slack at WC after CTS (setup +320 ps, and hold +20.0 ps with the
 20 ps hold margin), but it has not been routed, because a route of this
-size takes about 2 hours here. The parts of oyx_qrd, oyx_eq and oyx_wht have been
-synthesized but not laid out, and lane 1 of oyx_qrd at two lanes is in no
-part.
+size takes about 2 hours here. The parts of oyx_qrd, oyx_eq and oyx_wht
+have been synthesized but not laid out, and lane 1 of oyx_qrd at two lanes
+is in no part.
