@@ -92,6 +92,15 @@ export OYX_KEEP = term_q[463:232]
 endif
 endif
 
+# Place the ports of a part one track apart, because a part has thousands of
+# ports and the default spacing of two tracks does not fit them on the die edge
+OYX_PARTS = oyx_qrd_rest oyx_qrd_lane oyx_eq_rest oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi \
+  oyx_wht_rest oyx_wht_stage oyx_wht_factor_rest oyx_wht_factor_seq oyx_wht_mac_rest \
+  oyx_wht_mul_lo oyx_wht_mul_hi
+ifneq ($(filter $(OYX_PARTS),$(OYX_UNIT)),)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+endif
+
 # Cut the part out of its unit
 ifneq ($(OYX_CUT)$(OYX_CUT_REGS),)
 export SYNTH_BLACKBOXES = $(OYX_CUT)
