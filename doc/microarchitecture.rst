@@ -1114,7 +1114,7 @@ of the macros are in rtl/macros.
      - 128 x 256
      - 4 fakeregfile_128x64
    * - Symbol filters (oyx_eq)
-     - 8 x 512
+     - 8 x 552
      - 12 fakeregfile_32x46
    * - Write buffer (oyx_dma)
      - 64 x 256
@@ -1132,7 +1132,7 @@ need, takes 281 um2, and the same array in flops came to 1,288 um2 of cells
 in a Yosys mapping to the ASAP7 library.
 
 make elab reports the macro count of the whole design (16 fakeregfile_64x64,
-33 fakeregfile_32x46 and 8 fakeregfile_128x64).
+45 fakeregfile_32x46 and 8 fakeregfile_128x64).
 
 Formats
 -------
