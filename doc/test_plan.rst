@@ -444,6 +444,60 @@ tests and the three kill tests) fail on the model stand-in of
 ``make -C dv/tb selftest``, which starts one job at a time, so the IRC groups
 are not part of the self-test.
 
+Filter interpolation
+--------------------
+
+An INTERP job (descriptor word 1 bit 18, weights in words 16 to 19) is checked
+like any other job: every LLR and SINR byte and the whole record against the
+model. The estimator gives each data symbol of an INTERP job the channel
+mixed from the two occasions' channels with the symbol's weight, so the
+decoder summary stays meaningful. Weights of the symbols at and above S are
+random bytes, SPLIT takes any value from 0 to 15, and some jobs set the
+reserved bits 31:16 of word 19, because all of them are ignored. Every test
+of this section runs under the acceptance profile of the slot job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``interp_shapes_small``, ``interp_shapes_wide``
+     - 1x1, 2x2, 3x3, 4x2, 4x4, 8x4 and 8x8, each with every modulation and
+       S = 1, 12 and 14, over 1 to 3 PRBs. The weights of a job are drawn
+       from 0, 1, 64, 127 and 128 per symbol, one of these for every
+       symbol, uniform from 0 to 128, a step from 0 to 128, or the weights of
+       DMRS at slot symbols 2 and 11. The first test also checks the encoding
+       of the example weights of the interface specification
+   * - ``interp_shapes_irc``
+     - The same jobs as IRC jobs at the seven shapes
+   * - ``interp_equals_split``
+     - 16 pairs of a SPLIT job and an INTERP job whose weights are 0 below
+       that SPLIT and 128 from it on, at every shape above and at random
+       shapes, about a third IRC. Both read the same inputs, the INTERP job
+       writes to another window. The model must give both jobs the same
+       bytes, and the block must write the same memory image and the same
+       record words 1 to 4, 6 and 7 for both
+   * - ``interp_mix``
+     - Every shape from 1x1 to 8x8 once, back to back without draining, in
+       random order: one or two occasions, INTERP on about 60% of the
+       two-occasion jobs, about 35% IRC, 1 to 40 PRBs
+   * - ``perf_slot_interp``
+     - The INTERP slot job (273 PRBs, 8x8, 256-QAM, 12 symbols, weights 0,
+       0, 14, 28, 43, 57, 71, 85, 100, 114, 128 and 128): at most 184,000
+       cycles, and PERF_QR_BUSY and PERF_EQ_BUSY each at least 85% of them,
+       measured as in ``perf_slot``
+   * - ``reg_interp_window``
+     - The 20-word window written in random order over junk and in
+       descending order, then pushes that rewrite only the tag and words 16
+       to 19, nothing, or only word 1 (INTERP cleared, then set again with
+       weights written while it was clear), each job bit-exact
+   * - ``reg_interp_push_wait``
+     - A push right after a push (exactly 8 wait states), then writes of
+       words 16 to 19, the tag and the output bases in three orders, each
+       with the wait states of its word's copy cycle. The second push must
+       copy the old weights, and the third job the new ones
+
 Saturations and clamps
 ----------------------
 
