@@ -39,6 +39,8 @@ constexpr uint16_t kRegDescPush = OYX_REG_DESC_PUSH;
 constexpr uint16_t kRegCmplBase = OYX_REG_CMPL_BASE;
 constexpr uint16_t kRegCmplPop = OYX_REG_CMPL_POP;
 
+static_assert(kDescWords == oyx::kDescWords, "descriptor length differs from the model's");
+
 // Words 16 to 19 of the window sit above DESC_PUSH
 constexpr uint16_t kRegDescHighBase = 0x090;
 constexpr int kDescLowWords = 16;

@@ -370,7 +370,7 @@ void ModelDut::start_job() {
   write_error_ = false;
   fail_addr_ = 0;
   fetched_.clear();
-  if (!oyx::check_desc(desc_.data())) {
+  if (!oyx::check_desc(desc_.data(), kDescWords)) {
     oyx::Record record{};
     record.tag = static_cast<uint16_t>(desc_[0] & 0xFFFF);
     phase_ = Phase::kPost;
@@ -400,7 +400,7 @@ void ModelDut::compute() {
   bool miss = false;
   std::map<uint32_t, WriteBeat> writes;
   FetchedMemory view(fetched_, writes, miss);
-  record_ = oyx::run_job(desc_.data(), view);
+  record_ = oyx::run_job(desc_.data(), kDescWords, view);
   if (miss) {
     error_ = "model stand-in read a byte that it never fetched";
     return;

@@ -572,7 +572,7 @@ TB_TEST(invalid_irc_descriptor, 4000000) {
     mmse.irc = false;
     uint32_t words[kDescWords];
     encode(mmse, words);
-    if (!oyx::check_desc(words)) {
+    if (!oyx::check_desc(words, kDescWords)) {
       env.log.error(fmt("the model rejects the MMSE descriptor with %s", rule.rule));
     }
     const int job = env.add_job(spec, false);
