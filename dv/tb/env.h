@@ -42,12 +42,12 @@ constexpr uint16_t kRegCmplPop = OYX_REG_CMPL_POP;
 static_assert(kDescWords == oyx::kDescWords, "descriptor length differs from the model's");
 
 // Words 16 to 19 of the window sit above DESC_PUSH
-constexpr uint16_t kRegDescHighBase = 0x090;
+constexpr uint16_t kRegDescHighBase = OYX_REG_DESC_HIGH_BASE;
 constexpr int kDescLowWords = 16;
+static_assert(kDescWords == OYX_DESC_WORDS, "descriptor length differs from the register header's");
 
 inline uint16_t desc_reg(int word) {
-  return static_cast<uint16_t>(word < kDescLowWords ? kRegDescBase + 4 * word
-                                                    : kRegDescHighBase + 4 * (word - kDescLowWords));
+  return static_cast<uint16_t>(OYX_REG_DESC(static_cast<uint32_t>(word)));
 }
 
 // Window word at an APB offset, or -1
