@@ -144,6 +144,8 @@ class ModelDut : public Dut {
   // Reset synchronizer
   bool sync1_ = false;
   bool sync2_ = false;
+  // Setup cycle of the pending APB access fell in reset
+  bool stale_access_ = false;
 
   // Registers and queues
   bool enable_ = false;
@@ -513,10 +515,11 @@ void ModelDut::drive(Pins& p) {
   }
   const bool active = !in_reset();
   const bool access = active && p.psel && p.penable;
-  const bool wait = access && apb_wait(p.paddr, p.pwrite, p.pstrb);
+  const bool stale = access && stale_access_;
+  const bool wait = access && !stale && apb_wait(p.paddr, p.pwrite, p.pstrb);
   p.pready = active && !wait ? 1 : 0;
-  p.prdata = access && !p.pwrite ? prdata_q_ : 0;
-  p.pslverr = access && !wait && apb_error(p.paddr, p.pwrite, p.pstrb) ? 1 : 0;
+  p.prdata = access && !stale && !p.pwrite ? prdata_q_ : 0;
+  p.pslverr = access && (stale || (!wait && apb_error(p.paddr, p.pwrite, p.pstrb))) ? 1 : 0;
 
   // Read address
   ar_valid_ = active && phase_ == Phase::kRead && !ar_todo_.empty() && rd_out_ < read_limit_;
@@ -566,14 +569,17 @@ void ModelDut::clock(Pins& p) {
   ++now_;
   if (!p.rst_n) {
     reset_all();
+    stale_access_ = p.psel && !p.penable ? true : stale_access_;
     return;
   }
   const bool was_in_reset = in_reset();
   sync2_ = sync1_;
   sync1_ = true;
   if (was_in_reset) {
+    stale_access_ = p.psel && !p.penable ? true : stale_access_;
     return;
   }
+
   const bool irq_next = (irq_status_ & irq_enable_) != 0;
   perf_clear_ = false;
 
@@ -582,8 +588,10 @@ void ModelDut::clock(Pins& p) {
     prdata_q_ = reg_read(p.paddr);
   }
 
-  // Register access
-  const bool access = p.psel && p.penable && !apb_wait(p.paddr, p.pwrite, p.pstrb);
+  // Register access; one whose setup fell in reset completes with no effect
+  const bool stale = stale_access_ && p.psel && p.penable;
+  stale_access_ = stale_access_ && !stale && !(p.psel && !p.penable);
+  const bool access = !stale && p.psel && p.penable && !apb_wait(p.paddr, p.pwrite, p.pstrb);
   const bool full_write = p.pwrite && (p.pstrb & 0xF) == 0xF;
   copy_age_ = std::min(copy_age_ + 1, kCopyCycles);
   if (access && !apb_error(p.paddr, p.pwrite, p.pstrb) && p.pwrite) {
