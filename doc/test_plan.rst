@@ -491,7 +491,10 @@ of this section runs under the acceptance profile of the slot job.
      - The 20-word window written in random order over junk and in
        descending order, then pushes that rewrite only the tag and words 16
        to 19, nothing, or only word 1 (INTERP cleared, then set again with
-       weights written while it was clear), each job bit-exact
+       weights written while it was clear), each job bit-exact. Then 16
+       INTERP jobs fill the queue while ENABLE is clear, all 20 words are
+       written, and the window pushed after the first pop must still be the
+       last job's
    * - ``reg_interp_push_wait``
      - A push right after a push (exactly 8 wait states), then writes of
        words 16 to 19, the tag and the output bases in three orders, each

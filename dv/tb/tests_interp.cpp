@@ -408,6 +408,7 @@ void push_as(Env& env, int job, const std::string& what) {
 }  // namespace
 
 TB_TEST(reg_interp_window, 4000000) {
+  env.axi.profile = acceptance_profile();
   env.write(kRegCtrl, kCtrlEnable);
   check_slot_encoding(env);
 
@@ -468,11 +469,35 @@ TB_TEST(reg_interp_window, 4000000) {
   const int sixth = env.add_job(kept, false);
   write_words(env, sixth, {1, 0});
   push_as(env, sixth, "weights kept from a push with INTERP clear");
+
+  env.log.info("filling the queue while disabled; window writes while it is full are ignored");
+  env.write(kRegCtrl, 0);
+  int last = -1;
+  for (int entry = 0; entry < kQueueEntries; ++entry) {
+    JobSpec small = interp_shape(env, 2, 1, 2, static_cast<int>(env.rng.range(1, 4)),
+                                 random_start(env, 1), 1);
+    draw_weights(env, small, Pattern::kUniform);
+    place(small, env.next_window(), env.rng);
+    last = env.add_job(small);
+    env.push(last);
+  }
+  for (int word = kDescWords - 1; word >= 0; --word) {
+    env.write(desc_reg(word), env.rng.u32());
+  }
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_level(1, kTimeout, "first of 16 jobs");
+  env.pop_record();
+  const int repeat = env.add_job(env.jobs[last].spec, false);
+  env.log.info(fmt("pushing the window as it was when the queue became full: %s",
+                   env.jobs[repeat].spec.describe().c_str()));
+  env.push(repeat, true, false);
+  env.wait_all(kTimeout * 4, "16 jobs and the repeated job");
 }
 
 // Window writes and pushes right after a push, with their wait states
 
 TB_TEST(reg_interp_push_wait, 4000000) {
+  env.axi.profile = acceptance_profile();
   env.write(kRegCtrl, kCtrlEnable);
   env.apb.max_waited = 0;
   enum class Order { kWeightsFirst, kSixteenFirst, kAscending };
