@@ -481,7 +481,9 @@ of this section runs under the acceptance profile of the slot job.
    * - ``interp_mix``
      - Every shape from 1x1 to 8x8 once, back to back without draining, in
        random order: one or two occasions, INTERP on about 60% of the
-       two-occasion jobs, about 35% IRC, 1 to 40 PRBs
+       two-occasion jobs, about 35% IRC, 1 to 40 PRBs. About 15% of the
+       jobs have a zero column or two equal columns drawn apart for each
+       occasion, so layers are dead in one task only
    * - ``perf_slot_interp``
      - The INTERP slot job (273 PRBs, 8x8, 256-QAM, 12 symbols, weights 0,
        0, 14, 28, 43, 57, 71, 85, 100, 114, 128 and 128): at most 184,000

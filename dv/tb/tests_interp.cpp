@@ -328,7 +328,12 @@ TB_TEST(interp_mix, 60000000) {
       spec.prb_start = random_start(env, spec.prb_count);
       spec.snr_db = static_cast<double>(env.rng.range(0, 30));
       spec.level_shift = static_cast<int>(env.rng.below(5));
-      spec.channel = env.rng.chance(0.25) ? Channel::kCorrelated : Channel::kRayleigh;
+      // Zero or equal columns, drawn apart per occasion, make layers dead in one task only
+      const double channel = env.rng.uniform();
+      spec.channel = channel < 0.65   ? Channel::kRayleigh
+                     : channel < 0.85 ? Channel::kCorrelated
+                     : channel < 0.93 ? Channel::kZeroColumn
+                                      : Channel::kEqualColumns;
       if (env.rng.chance(0.35)) {
         random_irc(spec, env.rng);
       }
