@@ -979,7 +979,7 @@ need, takes 281 um2, and the same array in flops came to 1,288 um2 of cells
 in a Yosys mapping to the ASAP7 library.
 
 make elab reports the macro count of the whole design (16 fakeregfile_64x64,
-12 fakeregfile_32x46 and 5 fakeregfile_128x64).
+33 fakeregfile_32x46 and 8 fakeregfile_128x64).
 
 Formats
 -------
@@ -1096,8 +1096,9 @@ the cell area.
      - +792
 
 The reduced equalizer is above the 40,000-cell limit of make pnr, so it is
-laid out as the four parts that the README lists. The sample select, the output
-FIFO and the item pipeline do not shrink with either setting.
+laid out as the four parts that the physical design document lists. The
+sample select, the output FIFO and the item pipeline do not shrink with
+either setting.
 
 On the reduced harness, 41 of the 42 tests of the top, wide, corner,
 recovery and slot groups of dv/tb/tests.txt pass bit-exact.
