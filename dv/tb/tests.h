@@ -25,6 +25,12 @@ struct TestRegistration {
   }
 };
 
+// Random mix with one AXI error, abort, soft reset or reset, with shares of IRC and INTERP jobs
+void random_recovery(Env& env, double irc_share, double interp_share = 0.0);
+
+// Make a job interpolate between its occasions with drawn weights
+void draw_interp(Env& env, JobSpec& spec);
+
 #define TB_TEST(name, limit)                                             \
   static void test_##name(Env& env);                                     \
   static const TestRegistration registration_##name(#name, limit, test_##name); \

@@ -403,7 +403,16 @@ void draw_kind(Env& env, JobSpec& spec, double irc_share) {
   }
 }
 
-void random_recovery(Env& env, double irc_share) {
+// Give a drawn job INTERP with a share of the mix
+void draw_interp_kind(Env& env, JobSpec& spec, double interp_share) {
+  if (interp_share > 0.0 && env.rng.chance(interp_share)) {
+    draw_interp(env, spec);
+  }
+}
+
+}  // namespace
+
+void random_recovery(Env& env, double irc_share, double interp_share) {
   env.write(kRegCtrl, kCtrlEnable);
 
   // Draw and place the mix
@@ -415,6 +424,7 @@ void random_recovery(Env& env, double irc_share) {
     spec.n = static_cast<int>(env.rng.range(1, spec.m));
     draw_mix_job(env, spec);
     draw_kind(env, spec, irc_share);
+    draw_interp_kind(env, spec, interp_share);
     place(spec, env.next_window(), env.rng);
     specs.push_back(spec);
   }
@@ -515,10 +525,9 @@ void random_recovery(Env& env, double irc_share) {
   last.n = static_cast<int>(env.rng.range(1, last.m));
   draw_mix_job(env, last);
   draw_kind(env, last, irc_share);
+  draw_interp_kind(env, last, interp_share);
   run_job_list(env, {last}, "job after the upset");
 }
-
-}  // namespace
 
 TB_TEST(mix_random_recovery, 20000000) { random_recovery(env, 0.0); }
 
