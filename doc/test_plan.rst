@@ -498,6 +498,78 @@ of this section runs under the acceptance profile of the slot job.
        with the wait states of its word's copy cycle. The second push must
        copy the old weights, and the third job the new ones
 
+Interpolation corners, bank handoff and recovery
+------------------------------------------------
+
+These tests run under the acceptance profile of the slot job and check every
+job bit for bit against the model, like the tests above. The corner tests
+write the inputs of a job, then rewrite H or the noise of chosen tasks and
+run the model on the result. Before the job is pushed, the model's task
+arithmetic confirms that each PRB reaches its corner, and the test fails if
+no PRB of a job does. A job of the same shape without INTERP follows every
+corner job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it checks
+   * - ``interp_dead_one_task``
+     - A zero column in occasion 0, in occasion 1, or a different one in
+       each, so that a layer is dead in one task of its PRB only, at 8x4,
+       4x4, 2x2, 8x8, 3x2 and 8x1
+   * - ``interp_zero_weight_layer``
+     - 256-QAM, one column of one occasion scaled to 30 to 40 dB below the
+       noise until the layer is live with a zero LLR weight, while the same
+       layer of the other task has a nonzero weight
+   * - ``interp_exponent_gap``
+     - One task near full scale and the other either a nearly singular
+       matrix at zero noise or the first scaled by 2^-10 in amplitude. At
+       8x2 and 4x2 the row exponents of a layer must lie at least 20 apart,
+       so the smaller row is shifted out entirely. A small H limits the gap
+       to about 19 at 2x2, and the 2^-10 scaling alone (8x1 and 8x8) gives
+       about 10
+   * - ``interp_singular_task``
+     - All-zero H in one occasion and zero noise, alternating between the
+       occasions, S of 1 to 14. SINGULAR_COUNT must count the singular tasks
+   * - ``interp_irc``
+     - IRC jobs with INTERP at seven shapes, with occasion 1 at 2^-10 of
+       occasion 0 in amplitude or 8 dB above it
+   * - ``interp_b2b_one_prb_s1``, ``interp_b2b_one_prb_s12``
+     - One-PRB 8x8 INTERP jobs with S = 1 or 12, each followed back to back
+       by a job of another shape with INTERP or without, then one-PRB INTERP
+       jobs changing shape each time (review case INT1)
+   * - ``interp_killed_pair_s1``, ``interp_killed_pair_s12``
+     - A 3-PRB 8x8 INTERP job, a one-PRB 8x8 INTERP job whose pair waits for
+       a bank, and a 4x2 INTERP job. A probe run finds the cycles of the
+       one-PRB job's first H request and first write, and 12 runs write
+       ABORT at points spread from that request to 40 cycles past that
+       write. Each killed job must complete ABORTED or, if it posted first,
+       OK, and the two jobs after the abort must be bit-exact
+   * - ``invalid_interp_descriptor``
+     - INTERP with TWO_OCC clear, a weight of 129 or 255 below S, and
+       WEIGHT[13] of 129 at S = 14, each invalid without bus traffic. Weights
+       above 128 from S on, SPLIT of 0 or 15, S = 1 with two occasions,
+       reserved bits of word 19 and weights above 128 with INTERP clear, each
+       valid and bit-exact. Every case is followed by an INTERP job, then the
+       invalid cases are pushed between valid jobs
+   * - ``err_interp_iq_slverr``, ``err_interp_iq_decerr``
+     - An error response on one IQ read in the middle of the INTERP slot job,
+       with an INTERP and a SPLIT job started behind it, then two jobs after
+       the error
+   * - ``abort_interp_mid_job``, ``soft_reset_interp_mid_job``,
+       ``reset_interp_mid_job``
+     - The kill at the IQ request of PRB 40, 24 or 16 of an 80-PRB 8x8 INTERP
+       job, with an INTERP job started behind it and an INTERP and a SPLIT
+       job queued, as for IRC
+   * - ``mix_random_recovery_interp``
+     - The random recovery mix with INTERP on 60% of the jobs and IRC on 30%
+
+Like the IRC kill tests, the error and kill tests of this section and
+``interp_killed_pair_*`` need several jobs started at once, so they fail on
+the model stand-in.
+
 Saturations and clamps
 ----------------------
 
