@@ -511,6 +511,7 @@ namespace {
 
 void killed_pair(Env& env, int s) {
   struct Outcome {
+    uint64_t pushed = 0;
     uint64_t h_edge = 0;
     uint64_t write_edge = 0;
   };
@@ -547,6 +548,7 @@ void killed_pair(Env& env, int s) {
       for (const int job : {first, second, third}) {
         run.push(job);
       }
+      seen->pushed = run.cycle();
       if (abort_at < 0) {
         run.wait_all(kTimeout * 3, "three INTERP jobs");
       } else {
@@ -578,16 +580,21 @@ void killed_pair(Env& env, int s) {
   env.log.info(fmt("one-PRB job: first H request at cycle %llu, first LLR write at cycle %llu",
                    static_cast<unsigned long long>(probe.h_edge),
                    static_cast<unsigned long long>(probe.write_edge)));
-  if (probe.h_edge == 0 || probe.write_edge <= probe.h_edge) {
-    env.log.error("the probe did not see the H request ahead of the LLR write");
+  if (probe.h_edge == 0 || probe.write_edge <= probe.h_edge ||
+      probe.write_edge <= probe.pushed) {
+    env.log.error(fmt("the probe did not see the H request and the end of the pushes ahead of "
+                      "the first write (pushes done at cycle %llu)",
+                      static_cast<unsigned long long>(probe.pushed)));
     return;
   }
 
-  // Spread the ABORT from the H request to just past the first LLR write
-  const uint64_t span = probe.write_edge - probe.h_edge + 40;
+  // Spread the ABORT from the H request, or the end of the pushes if that is later, to
+  // just past the first LLR write
+  const uint64_t from = std::max(probe.h_edge, probe.pushed + 2);
+  const uint64_t span = probe.write_edge + 40 - from;
   for (int point = 0; point < kPoints; ++point) {
     Outcome out;
-    const uint64_t at = probe.h_edge + span * point / (kPoints - 1);
+    const uint64_t at = from + span * point / (kPoints - 1);
     replay(env, fmt("ABORT at cycle %llu, %lld cycles from the H request",
                     static_cast<unsigned long long>(at),
                     static_cast<long long>(at - probe.h_edge)),
