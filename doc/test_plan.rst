@@ -547,6 +547,10 @@ corner job.
        ABORT at points spread from that request to 40 cycles past that
        write. Each killed job must complete ABORTED or, if it posted first,
        OK, and the two jobs after the abort must be bit-exact
+   * - ``interp_killed_pair_read_error``
+     - Four rounds of a 3-PRB 8x8 INTERP job, then a one-PRB 8x8 INTERP job
+       with S = 1 or 12 and an error response on one of its H or IQ reads,
+       then an INTERP and a SPLIT job that must be bit-exact
    * - ``invalid_interp_descriptor``
      - INTERP with TWO_OCC clear, a weight of 129 or 255 below S, and
        WEIGHT[13] of 129 at S = 14, each invalid without bus traffic. Weights

@@ -608,6 +608,42 @@ TB_TEST(interp_killed_pair_s1, 20000000) { killed_pair(env, 1); }
 
 TB_TEST(interp_killed_pair_s12, 20000000) { killed_pair(env, 12); }
 
+// A one-PRB INTERP job killed by a read error while the job ahead holds the banks
+
+TB_TEST(interp_killed_pair_read_error, 8000000) {
+  env.axi.profile = acceptance_profile();
+  env.write(kRegCtrl, kCtrlEnable);
+  for (int round = 0; round < 4; ++round) {
+    const int s = round % 2 == 0 ? 1 : 12;
+    push_job(env, interp_shape(env, 8, 8, 8, 12, random_start(env, 3), 3));
+    JobSpec lone = interp_shape(env, 8, 8, 6, s, random_start(env, 1), 1);
+    place(lone, env.next_window(), env.rng);
+    const uint32_t prb = static_cast<uint32_t>(lone.prb_start);
+    uint32_t addr = 0;
+    if (round < 2) {
+      addr = lone.h_base + prb * lone.h_prb_stride +
+             static_cast<uint32_t>(env.rng.below(2)) * lone.h_occ_stride +
+             32 * static_cast<uint32_t>(env.rng.below(8));
+    } else {
+      addr = lone.iq_base + static_cast<uint32_t>(env.rng.below(s)) * lone.iq_sym_stride +
+             prb * lone.iq_prb_stride + 32 * static_cast<uint32_t>(env.rng.below(12));
+    }
+    const uint8_t resp = round % 2 == 0 ? kRespSlverr : kRespDecerr;
+    env.log.info(fmt("%s on the %s read at 0x%08x of the one-PRB job with S = %d",
+                     resp == kRespSlverr ? "SLVERR" : "DECERR", round < 2 ? "H" : "IQ", addr, s));
+    env.axi.add_error(ErrorRange{addr, addr, resp, true, false});
+    const int killed = env.add_job(lone);
+    env.expect_killed(killed, oyx::kStatusAxiReadError);
+    env.push(killed);
+    push_job(env, interp_shape(env, 4, 2, 4, 6, random_start(env, 3), 3));
+    push_job(env, job_shape(2, 2, 2, 12, random_start(env, 2), 2, 6));
+    env.wait_all(kTimeout * 4, "jobs around the killed one-PRB job");
+    env.axi.clear_errors();
+  }
+  run_job_list(env, {interp_shape(env, 8, 8, 8, 1, 20, 1), interp_shape(env, 3, 3, 4, 12, 21, 2)},
+               "jobs after the read errors");
+}
+
 // Invalid INTERP descriptors, and fields that must be ignored
 
 TB_TEST(invalid_interp_descriptor, 8000000) {
