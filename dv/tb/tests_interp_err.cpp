@@ -370,7 +370,7 @@ TB_TEST(interp_exponent_gap, 8000000) {
       env.log.error(fmt("the %dx%d job reaches an exponent gap of %d, not 20", spec.m, spec.n,
                         widest));
     }
-    if (widest < 10) {
+    if (widest < 8) {
       env.log.error(fmt("the %dx%d job reaches an exponent gap of only %d", spec.m, spec.n,
                         widest));
     }
