@@ -481,7 +481,9 @@ of this section runs under the acceptance profile of the slot job.
    * - ``interp_mix``
      - Every shape from 1x1 to 8x8 once, back to back without draining, in
        random order: one or two occasions, INTERP on about 60% of the
-       two-occasion jobs, about 35% IRC, 1 to 40 PRBs
+       two-occasion jobs, about 35% IRC, 1 to 40 PRBs. About 15% of the
+       jobs have a zero column or two equal columns drawn apart for each
+       occasion, so layers are dead in one task only
    * - ``perf_slot_interp``
      - The INTERP slot job (273 PRBs, 8x8, 256-QAM, 12 symbols, weights 0,
        0, 14, 28, 43, 57, 71, 85, 100, 114, 128 and 128): at most 184,000
@@ -491,7 +493,10 @@ of this section runs under the acceptance profile of the slot job.
      - The 20-word window written in random order over junk and in
        descending order, then pushes that rewrite only the tag and words 16
        to 19, nothing, or only word 1 (INTERP cleared, then set again with
-       weights written while it was clear), each job bit-exact
+       weights written while it was clear), each job bit-exact. Then 16
+       INTERP jobs fill the queue while ENABLE is clear, all 20 words are
+       written, and the window pushed after the first pop must still be the
+       last job's
    * - ``reg_interp_push_wait``
      - A push right after a push (exactly 8 wait states), then writes of
        words 16 to 19, the tag and the output bases in three orders, each
