@@ -549,9 +549,9 @@ corner job.
    * - ``interp_killed_pair_s1``, ``interp_killed_pair_s12``
      - A 3-PRB 8x8 INTERP job, a one-PRB 8x8 INTERP job whose pair waits for
        a bank, and a 4x2 INTERP job. A probe run finds the cycles of the
-       one-PRB job's first H request and first write, and 12 runs write
-       ABORT at points spread from that request to 40 cycles past that
-       write. Each killed job must complete ABORTED or, if it posted first,
+       one-PRB job's first H request and first write. 12 runs write ABORT
+       at points spread from that request to 40 cycles past that write, and
+       16 more every 10 cycles over the 150 cycles before it. Each killed job must complete ABORTED or, if it posted first,
        OK, and the two jobs after the abort must be bit-exact
    * - ``interp_killed_pair_read_error``
      - Four rounds of a 3-PRB 8x8 INTERP job, then a one-PRB 8x8 INTERP job

@@ -589,12 +589,20 @@ void killed_pair(Env& env, int s) {
   }
 
   // Spread the ABORT from the H request, or the end of the pushes if that is later, to
-  // just past the first LLR write
+  // just past the first write, and place more of them in the last cycles before
+  // that write, while the pair is in its bank
   const uint64_t from = std::max(probe.h_edge, probe.pushed + 2);
   const uint64_t span = probe.write_edge + 40 - from;
+  std::vector<uint64_t> points;
   for (int point = 0; point < kPoints; ++point) {
+    points.push_back(from + span * point / (kPoints - 1));
+  }
+  for (uint64_t at = std::max(from, probe.write_edge - std::min<uint64_t>(probe.write_edge, 150));
+       at < probe.write_edge + 10; at += 10) {
+    points.push_back(at);
+  }
+  for (const uint64_t at : points) {
     Outcome out;
-    const uint64_t at = from + span * point / (kPoints - 1);
     replay(env, fmt("ABORT at cycle %llu, %lld cycles from the H request",
                     static_cast<unsigned long long>(at),
                     static_cast<long long>(at - probe.h_edge)),
@@ -710,8 +718,8 @@ TB_TEST(invalid_interp_descriptor, 8000000) {
   env.write(kRegCtrl, kCtrlEnable);
   for (const Case& rule : cases) {
     JobSpec spec = interp_shape(env, 4, 2, random_qm(env), 6, random_start(env, 3), 3);
-    place(spec, env.next_window(), env.rng);
     rule.apply(env, spec);
+    place(spec, env.next_window(), env.rng);
     const uint64_t reads_before = env.axi.stats.read_bursts;
     const uint64_t writes_before = env.axi.stats.write_bursts;
     env.log.info(fmt("%s descriptor: %s", rule.valid ? "valid" : "invalid", rule.rule));
@@ -742,8 +750,8 @@ TB_TEST(invalid_interp_descriptor, 8000000) {
       continue;
     }
     JobSpec bad = interp_shape(env, 2, 2, 2, 4, random_start(env, 2), 2);
-    place(bad, env.next_window(), env.rng);
     rule.apply(env, bad);
+    place(bad, env.next_window(), env.rng);
     const int job = env.add_job(bad, false);
     env.jobs[job].expected_status = oyx::kStatusInvalidDescriptor;
     while (env.pending() >= kQueueEntries - 1) {
