@@ -575,10 +575,10 @@ corner job.
        job queued, as for IRC
    * - ``mix_random_recovery_interp``
      - The random recovery mix with INTERP on 60% of the jobs and IRC on 30%
-   * - ``kill_reads_interp_mix``
-     - The same mix on six seeds whose killed job requests IQ or H items
-       past the bound of the interface specification. It is listed in
-       ``dv/known_issues.txt``
+   * - ``kill_reads_interp_mix``, ``kill_reads_mix``
+     - The same mix, and the recovery mix without INTERP, on the seeds
+       whose killed job requests IQ or H items past the bound of the
+       interface specification. Both are listed in ``dv/known_issues.txt``
 
 Like the IRC kill tests, the error and kill tests of this section and
 ``interp_killed_pair_*`` need several jobs started at once, so they fail on

@@ -919,10 +919,13 @@ TB_TEST(mix_random_recovery_interp, 20000000) {
   random_recovery(env, 0.3, 0.6);
 }
 
-// The same mix on seeds whose killed job reads past the bound of the specification
+// The same mixes, with and without INTERP, on seeds whose killed job reads past
+// the bound of the specification
 TB_TEST(kill_reads_interp_mix, 20000000) {
   env.axi.profile = acceptance_profile();
   random_recovery(env, 0.3, 0.6);
 }
+
+TB_TEST(kill_reads_mix, 20000000) { random_recovery(env, 0.0); }
 
 }  // namespace tb
