@@ -1229,8 +1229,10 @@ make pnr sets LayersPerCycle to 1 for the parts of oyx_eq in syn/config.mk,
 and make synth keeps the product size unless VERILOG_TOP_PARAMS is given.
 
 make synth with SYNTH_UNIT=oyx_eq gives the figures below at the slow
-corner before placement. The four IQ buffer macros (1,124 um2) are not in
-the cell area.
+corner before placement. The four IQ buffer macros and the twelve symbol
+filter macros (2,349 um2) are not in the cell area. The row of
+LayersPerCycle 1 is from before the filter interpolation stage and was not
+synthesized again.
 
 .. list-table::
    :header-rows: 1
@@ -1240,9 +1242,9 @@ the cell area.
      - Cell area (um2)
      - Worst setup slack (ps)
    * - 2
-     - 114,412
-     - 14,876
-     - +658
+     - 127,174
+     - 16,474
+     - +522
    * - 1
      - 66,292
      - 8,771

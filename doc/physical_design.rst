@@ -143,10 +143,10 @@ clock with the port budgets applied to its own ports.
      - 12 fakeregfile_32x46 (1,226 um2)
      - +1,689 ps
    * - oyx_eq
-     - 114,412
-     - 14,876 um2
-     - 4 fakeregfile_128x64 (1,124 um2)
-     - +658 ps
+     - 127,174
+     - 16,474 um2
+     - 4 fakeregfile_128x64 and 12 fakeregfile_32x46 (2,349 um2)
+     - +522 ps
    * - oyx_demap
      - 38,300
      - 4,544 um2
@@ -166,7 +166,9 @@ clock with the port budgets applied to its own ports.
 Not every unit was synthesized on the current RTL. oyx_qrd was synthesized
 after its lanes moved to three real multipliers per complex product, and its
 worst path is the lane accumulator. With four multipliers, the previous RTL
-of its files gave 202,901 cells on 25,506 um2 and +219 ps. oyx_dma, oyx_eq,
+of its files gave 202,901 cells on 25,506 um2 and +219 ps. oyx_eq was
+synthesized with the filter interpolation stage, whose worst path runs from
+the filter store output through the first stage of a mixing lane. oyx_dma,
 oyx_demap and oyx_pack were synthesized before their AXI channels, slot
 counters and item fields were moved into shared structs and a shared
 module, and were not synthesized again. The figures of oyx_job, oyx_dma,
@@ -177,15 +179,17 @@ whole-block figures are from before it.
 Memories
 --------
 
-``make elab`` lists 55 macros, 22 of them in oyx_wht (its staging ring, W
+``make elab`` lists 67 macros, 22 of them in oyx_wht (its staging ring, W
 store and row FIFO, whose use of their bits has not been counted). The RAMs
 of the other units use 106,496 of the 124,160 bits placed in their 33
 macros. The H and noise staging of oyx_aug needs 36 of its 64 rows, because
 no smaller register file is in the platform. The filter row entries of
 oyx_filt use 112 of 128 bits a row, and the filter banks need 8,192 of the
 17,664 bits of their twelve 32 x 46 macros, the smallest set that reads 512
-bits a cycle. The descriptor queue, the QR matrix store, the IQ buffer and
-the write buffer use every bit.
+bits a cycle. The symbol filters of oyx_eq use 4,416 of the 17,664 bits of
+their twelve 32 x 46 macros, 8 of the 32 rows, because no shallower register
+file is in the platform. The descriptor queue, the QR matrix store, the IQ
+buffer and the write buffer use every bit.
 
 Netlist checks
 --------------
