@@ -179,11 +179,12 @@ whole-block figures are from before it.
 Memories
 --------
 
-``make elab`` lists 67 macros, 22 of them in oyx_wht (its staging ring, W
+``make elab`` lists 69 macros, 22 of them in oyx_wht (its staging ring, W
 store and row FIFO, whose use of their bits has not been counted). The RAMs
-of the other units use 106,496 of the 124,160 bits placed in their 33
-macros. The H and noise staging of oyx_aug needs 36 of its 64 rows, because
-no smaller register file is in the platform. The filter row entries of
+of the other units, apart from the symbol filters of oyx_eq, use 108,544 of
+the 127,104 bits placed in their 35 macros. The H and noise staging of
+oyx_aug needs 36 of its 64 rows, because no smaller register file is in the
+platform. The filter row entries of
 oyx_filt use 112 of 128 bits a row, and the filter banks need 8,192 of the
 17,664 bits of their twelve 32 x 46 macros, the smallest set that reads 512
 bits a cycle. The symbol filters of oyx_eq use 4,416 of the 17,664 bits of
