@@ -174,7 +174,10 @@ counters and item fields were moved into shared structs and a shared
 module, and were not synthesized again. The figures of oyx_job, oyx_dma,
 oyx_aug, oyx_qrd and oyx_filt are from before IRC carried the W slot through
 them. oyx_regs was synthesized with the 20-word descriptor queue, and the
-whole-block figures are from before it.
+whole-block figures are from before it and before the interpolation stage of
+oyx_eq, which adds about 2,800 um2 to oyx_eq (3.3% of the block). The stage
+synthesized alone (SYNTH_UNIT=oyx_eq_interp) comes to 3,156 um2 with its
+macros.
 
 Memories
 --------
