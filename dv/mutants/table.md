@@ -11,36 +11,36 @@ module equal to the original on every run instead.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
-| 1 | rtl/oyx_job.sv | 320 | control | `if (start_job && (free_slot == slot_t'(s))) begin` | `if (start_job && (free_slot != slot_t'(s))) begin` | tb/mix_shapes | |
-| 2 | rtl/oyx_job_hn.sv | 210 | control | `if ((state_q == HN_PREROLL) && !offset_busy) begin` | `if ((state_q != HN_PREROLL) && !offset_busy) begin` | tb/mix_shapes | |
+| 1 | rtl/oyx_job.sv | 313 | control | `if (start_job && (free_slot == slot_t'(s))) begin` | `if (start_job && (free_slot != slot_t'(s))) begin` | tb/mix_shapes | |
+| 2 | rtl/oyx_job_hn.sv | 282 | control | `if ((state_q == HN_PREROLL) && !offset_busy) begin` | `if ((state_q != HN_PREROLL) && !offset_busy) begin` | tb/mix_shapes | |
 | 3 | rtl/oyx_filt.sv | 492 | control | `beat_slot_d  = '0;` | `beat_slot_d  = '1;` | unit/qrd | |
-| 4 | rtl/oyx_eq.sv | 378 | control | `avail_d = avail_q + IqLevelW'(iq_beat_valid_i)` | `avail_d = avail_q - IqLevelW'(iq_beat_valid_i)` | tb/mix_shapes | |
-| 5 | rtl/oyx_eq.sv | 194 | control | `if (phase_q == PHASE_SINR \|\| !two_occ_q) begin` | `if (phase_q != PHASE_SINR \|\| !two_occ_q) begin` | tb/mix_shapes | |
+| 4 | rtl/oyx_eq.sv | 405 | control | `avail_d = avail_q + IqLevelW'(iq_beat_valid_i)` | `avail_d = avail_q - IqLevelW'(iq_beat_valid_i)` | tb/mix_shapes | |
+| 5 | rtl/oyx_eq.sv | 207 | control | `if (phase_q == PHASE_SINR \|\| !two_occ_q) begin` | `if (phase_q != PHASE_SINR \|\| !two_occ_q) begin` | tb/mix_shapes | |
 | 6 | rtl/oyx_filt.sv | 491 | control | `write_slot_d = '0;` | `write_slot_d = '1;` | unit/qrd | |
 | 7 | rtl/oyx_aug_scale.sv | 152 | control | `assign front_free = (state_q == FRONT_IDLE) && !req_valid_q && pending_ready;` | `assign front_free = (state_q != FRONT_IDLE) && !req_valid_q && pending_ready;` | tb/job_4x4_64qam | |
 | 8 | rtl/oyx_qrd_chain.sv | 290 | control | `outstanding_d[CtxW'(rsq_rsp_i.tag)] = 1'b0;` | `outstanding_d[CtxW'(rsq_rsp_i.tag)] = 1'b1;` | unit/qrd | |
 | 9 | rtl/oyx_pack.sv | 192 | control | `if ((ctx.qm == DimW'(q)) && (i >= q)) begin` | `if ((ctx.qm != DimW'(q)) && (i >= q)) begin` | tb/mix_shapes | |
 | 10 | rtl/oyx_qrd_seq.sv | 199 | control | `pick_valid = 1'b1;` | `pick_valid = 1'b0;` | unit/qrd | |
-| 11 | rtl/oyx_aug.sv | 310 | control | `assign out_ready = !out_valid_q \|\| row_ready_i;` | `assign out_ready = !out_valid_q && row_ready_i;` | tb/mix_shapes | Throughput only. Rows leave the output register every other cycle instead of every cycle, in the same order and with the same data. The slot job of perf_slot then moves by a few dozen cycles either way (161,055 against 161,079 with seed 501), far inside its 184,000-cycle limit, and no check at the ports can see the change. |
-| 12 | rtl/oyx_job.sv | 371 | control | `jobs_active_o = jobs_active_o + 3'(busy_q[s]);` | `jobs_active_o = jobs_active_o - 3'(busy_q[s]);` | tb/status_levels | |
+| 11 | rtl/oyx_aug.sv | 311 | control | `assign out_ready = !out_valid_q \|\| row_ready_i;` | `assign out_ready = !out_valid_q && row_ready_i;` | tb/mix_shapes | Throughput only. Rows leave the output register every other cycle instead of every cycle, in the same order and with the same data. The slot job of perf_slot then moves by a few dozen cycles either way (161,055 against 161,079 with seed 501), far inside its 184,000-cycle limit, and no check at the ports can see the change. |
+| 12 | rtl/oyx_job.sv | 394 | control | `jobs_active_o = jobs_active_o + 3'(busy_q[s]);` | `jobs_active_o = jobs_active_o - 3'(busy_q[s]);` | tb/status_levels | |
 | 13 | rtl/oyx_pack.sv | 423 | control | `rep_open_d = !llr_i.header.blk_last;` | `rep_open_d = llr_i.header.blk_last;` | tb/job_sinr_layout | |
-| 14 | rtl/oyx_regs.sv | 316 | control | `perf_eq_busy_q <= perf_eq_busy_q + CountW'(eq_busy_i);` | `perf_eq_busy_q <= perf_eq_busy_q - CountW'(eq_busy_i);` | tb/reg_perf_counters | |
+| 14 | rtl/oyx_regs.sv | 391 | control | `perf_eq_busy_q <= perf_eq_busy_q + CountW'(eq_busy_i);` | `perf_eq_busy_q <= perf_eq_busy_q - CountW'(eq_busy_i);` | tb/reg_perf_counters | |
 | 15 | rtl/oyx_pack.sv | 216 | control | `if (!llr_i.header.two_layers) begin` | `if (llr_i.header.two_layers) begin` | tb/job_sinr_layout | |
 | 16 | rtl/oyx_dma_pending.sv | 30 | data | `pend_d[t] = pend_d[t] + 1'b1;` | `pend_d[t] = pend_d[t] + 1'b0;` | unit/dma | |
-| 17 | rtl/oyx_qrd.sv | 131 | data | `own[j] = '0;` | `own[j] = '1;` | unit/qrd | |
-| 18 | rtl/oyx_qrd_seq.sv | 441 | data | `pivot_d[load_ctx]        = '0;` | `pivot_d[load_ctx]        = '1;` | unit/qrd | |
+| 17 | rtl/oyx_qrd.sv | 139 | data | `own[j] = '0;` | `own[j] = '1;` | unit/qrd | |
+| 18 | rtl/oyx_qrd_seq.sv | 453 | data | `pivot_d[load_ctx]        = '0;` | `pivot_d[load_ctx]        = '1;` | unit/qrd | |
 | 19 | rtl/oyx_dma_rd.sv | 184 | data | `second_d[s] = 1'b0;` | `second_d[s] = 1'b1;` | unit/dma | |
 | 20 | rtl/oyx_aug_rows.sv | 120 | data | `fetch_active_d = 1'b0;` | `fetch_active_d = 1'b1;` | tb/job_4x4_64qam | |
 | 21 | rtl/oyx_filt.sv | 185 | data | `assign abs_re_d      = (sum.re < 0) ? SumW'(-sum.re) : SumW'(sum.re);` | `assign abs_re_d      = (sum.re <= 0) ? SumW'(-sum.re) : SumW'(sum.re);` | unit/qrd | equivalent: a zero sum negates to zero, so the absolute value is unchanged (eqy on oyx_filt) |
-| 22 | rtl/oyx_pkg.sv | 129 | data | `axi_burst.qos   = '0;` | `axi_burst.qos   = '1;` | unit/dma | |
+| 22 | rtl/oyx_pkg.sv | 130 | data | `axi_burst.qos   = '0;` | `axi_burst.qos   = '1;` | unit/dma | |
 | 23 | rtl/oyx_qrd_lane.sv | 91 | data | `assign use_conj = (ctl2_i.op == LANE_HOLD) \|\| (ctl2_i.op == LANE_STREAM);` | `assign use_conj = (ctl2_i.op != LANE_HOLD) \|\| (ctl2_i.op == LANE_STREAM);` | unit/qrd | |
 | 24 | rtl/oyx_rsqrt.sv | 203 | data | `((d_meta_q.op == RSQ_OP_RSQRT) ? PartW'(1 << (RsqrtYShift - 1)) :` | `((d_meta_q.op != RSQ_OP_RSQRT) ? PartW'(1 << (RsqrtYShift - 1)) :` | unit/qrd | |
 | 25 | rtl/oyx_demap.sv | 357 | data | `folded = neg ? ~z : z;` | `folded = neg ? z : z;` | tb/mix_shapes | |
-| 26 | rtl/oyx_qrd_seq.sv | 463 | data | `head_d         = 1'b0;` | `head_d         = 1'b1;` | unit/qrd | |
+| 26 | rtl/oyx_qrd_seq.sv | 475 | data | `head_d         = 1'b0;` | `head_d         = 1'b1;` | unit/qrd | |
 | 27 | rtl/oyx_demap.sv | 145 | data | `rules[order][i][bin].mid = SpanW'((near0 + near1) / 2);` | `rules[order][i][bin].mid = SpanW'((near0 - near1) / 2);` | tb/mix_shapes | |
 | 28 | rtl/oyx_qrd_seq.sv | 256 | data | `row_addr = (row_index == '0) ? dim_sum(m_q[row_ctx], layer_q[row_ctx]) : row_index - 1'b1;` | `row_addr = (row_index != '0) ? dim_sum(m_q[row_ctx], layer_q[row_ctx]) : row_index - 1'b1;` | unit/qrd | |
-| 29 | rtl/oyx_regs.sv | 292 | data | `push_index_q <= push_index_q + 1'b1;` | `push_index_q <= push_index_q + 1'b0;` | tb/reg_irq_each_entry | |
-| 30 | rtl/oyx_aug.sv | 212 | control | `assign norm_fetch_valid = (norm_fetch_ptr_q != alloc_ptr_q);` | `assign norm_fetch_valid = (norm_fetch_ptr_q == alloc_ptr_q);` | tb/mix_shapes | |
+| 29 | rtl/oyx_regs.sv | 367 | data | `push_index_q <= push_index_q + 1'b1;` | `push_index_q <= push_index_q + 1'b0;` | tb/reg_irq_each_entry | |
+| 30 | rtl/oyx_aug.sv | 213 | control | `assign norm_fetch_valid = (norm_fetch_ptr_q != alloc_ptr_q);` | `assign norm_fetch_valid = (norm_fetch_ptr_q == alloc_ptr_q);` | tb/mix_shapes | |
 | 31 | rtl/oyx_qrd_chain.sv | 242 | data | `.a_i  ($signed({1'b0, rsp_y_q})),` | `.a_i  ($signed({1'b1, rsp_y_q})),` | unit/qrd | |
 | 35 | rtl/oyx_wht_stage.sv | 569 | control | `if (state_q == HEAD_NOISE) begin` | `if (state_q != HEAD_NOISE) begin` | tb/irc_shape_4x4 | |
 | 37 | rtl/oyx_wht_mac.sv | 50 | data | `grant[c] = 1'b1;` | `grant[c] = 1'b0;` | tb/irc_shape_4x4 | |
