@@ -177,13 +177,32 @@ def feeds_design(text, lines):
     return bool(readers)
 
 
-def candidates():
+def changed_lines(rel, commit):
+    """Line numbers of a file added or changed since a commit."""
+    diff = subprocess.run(["git", "diff", "-U0", commit, "--", rel], cwd=ROOT,
+                          capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for first, count in re.findall(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        numbers.update(range(int(first), int(first) + int(count or 1)))
+    return numbers
+
+
+def candidates(files=None, since=None):
     control, data = [], []
     taken = {(r["file"], int(r["line"])) for r in read_table()}
-    for path in rtl_files():
+    paths = rtl_files()
+    if files:
+        paths = [p for p in paths if str(p.relative_to(ROOT)) in files]
+        missing = set(files) - {str(p.relative_to(ROOT)) for p in paths}
+        if missing:
+            sys.exit(f"mutants: FAIL, not drawable: {' '.join(sorted(missing))}")
+    for path in paths:
         rel = str(path.relative_to(ROOT))
         lines = design_lines(path)
+        allowed = changed_lines(rel, since) if since else None
         for number, text in lines:
+            if allowed is not None and number not in allowed:
+                continue
             if (rel, number) in taken or SKIP.match(text) or RESET_LOAD.search(text):
                 continue
             if mutate(text) is None or not feeds_design(text, lines):
@@ -213,7 +232,7 @@ def default_test(rel):
 
 
 def draw(args):
-    control, data = candidates()
+    control, data = candidates(args.files, args.since)
     print(f"mutants: {len(control)} control and {len(data)} datapath lines")
     half = args.count // 2
     picked = [(c, "control") for c in shuf(control, args.count - half, args.seed)]
@@ -376,7 +395,7 @@ def timed(row):
     return result, log, time.time() - start
 
 
-def prepare_base(rows):
+def prepare_base(rows, parallel):
     """Build every test's harness unmutated and check that each test passes."""
     base = WORK / "base"
     copy_tree(base)
@@ -391,7 +410,7 @@ def prepare_base(rows):
     print(f"mutants: building {len(builds)} harnesses without a fault", flush=True)
     log = WORK / "logs" / "base.log"
     log.unlink(missing_ok=True)
-    with concurrent.futures.ThreadPoolExecutor(PARALLEL) as pool:
+    with concurrent.futures.ThreadPoolExecutor(parallel) as pool:
         status = list(pool.map(lambda c: shell(c, base, log, BUILD_TIMEOUT), builds))
     if any(s != 0 for s in status):
         print(f"mutants: FAIL, the unmutated build failed, log {log.relative_to(ROOT)}")
@@ -415,7 +434,7 @@ def run(args):
     if not rows:
         print(f"mutants: FAIL, no rows with ids {' '.join(args.ids)}")
         return 1
-    if not prepare_base(rows):
+    if not prepare_base(rows, args.parallel):
         return 1
 
     # Start the proofs and the slow top-level builds first
@@ -423,7 +442,7 @@ def run(args):
                              kind_of(r["test"]) != "tb", int(r["id"])))
     counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "not built": 0,
               "gone": 0, "timeout": 0, "no verdict": 0}
-    with concurrent.futures.ThreadPoolExecutor(PARALLEL) as pool:
+    with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
         jobs = {pool.submit(timed, row): row for row in rows}
         for job in concurrent.futures.as_completed(jobs):
             row = jobs[job]
@@ -456,8 +475,11 @@ def main():
     p_draw = sub.add_parser("draw", help="append rows to the table")
     p_draw.add_argument("--count", type=int, default=30)
     p_draw.add_argument("--seed", type=int, default=1)
+    p_draw.add_argument("--files", nargs="+", help="draw from these RTL files only")
+    p_draw.add_argument("--since", help="draw only lines added or changed since this commit")
     p_run = sub.add_parser("run", help="apply every row and run its test")
     p_run.add_argument("ids", nargs="*", help="row ids, all rows by default")
+    p_run.add_argument("--parallel", type=int, default=PARALLEL, help="rows run at once")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)
