@@ -48,3 +48,7 @@ module equal to the original on every run instead.
 | 41 | rtl/oyx_wht_stage.sv | 565 | control | `if (state_q == HEAD_FLUSH) begin` | `if (state_q != HEAD_FLUSH) begin` | tb/irc_shape_4x4 | |
 | 44 | rtl/oyx_wht_factor_seq.sv | 589 | control | `if (l_write && rsp_tag.crit) begin` | `if (l_write \|\| rsp_tag.crit) begin` | tb/irc_shape_4x4 | Survives because it is equivalent in every reachable state, which the script's eqy run cannot prove because the module alone has free inputs. The tags of the MAC delay line are zero when no issue is pushed, and only an L issue carries crit, so rsp_tag.crit implies l_write, and the mutant reads l_write alone. The critical L entry of a column is dispatched before the other L entries and the delay line keeps their order, so the first L write after a column opens is the critical one, and the previous column's L writes finish before the next column opens. With the mutant, 10 IRC tests ran with exactly the cycle counts of the unmutated design. |
 | 45 | rtl/oyx_wht_factor_seq.sv | 361 | data | `op_step_q <= op_step_q + 1'b1;` | `op_step_q <= op_step_q + 1'b0;` | tb/irc_shape_4x4 | |
+| 46 | rtl/oyx_regs.sv | 193 | control | `write_kind  = (desc_level == FullLevel) ? ACC_NONE : ACC_WINDOW;` | `write_kind  = (desc_level != FullLevel) ? ACC_NONE : ACC_WINDOW;` | tb/reg_interp_window | |
+| 47 | rtl/oyx_eq_interp.sv | 354 | control | `assign lpair_end = lane_go && slice_last && row_last;` | `assign lpair_end = lane_go \|\| slice_last && row_last;` | tb/interp_shapes_small | |
+| 48 | rtl/oyx_eq_interp.sv | 236 | data | `fill_src = (32'(share) >= InterpOne);` | `fill_src = (32'(share) > InterpOne);` | tb/interp_equals_split | |
+| 49 | rtl/oyx_eq_interp.sv | 200 | data | `result.weight_shift[0] = limit_shift((ExpW + 1)'(weight_top - info0.weight.exp));` | `result.weight_shift[0] = limit_shift((ExpW - 1)'(weight_top - info0.weight.exp));` | tb/interp_mix | |
