@@ -51,4 +51,4 @@ module equal to the original on every run instead.
 | 46 | rtl/oyx_regs.sv | 193 | control | `write_kind  = (desc_level == FullLevel) ? ACC_NONE : ACC_WINDOW;` | `write_kind  = (desc_level != FullLevel) ? ACC_NONE : ACC_WINDOW;` | tb/reg_interp_window | |
 | 47 | rtl/oyx_eq_interp.sv | 354 | control | `assign lpair_end = lane_go && slice_last && row_last;` | `assign lpair_end = lane_go \|\| slice_last && row_last;` | tb/interp_shapes_small | |
 | 48 | rtl/oyx_eq_interp.sv | 236 | data | `fill_src = (32'(share) >= InterpOne);` | `fill_src = (32'(share) > InterpOne);` | tb/interp_equals_split | |
-| 49 | rtl/oyx_eq_interp.sv | 200 | data | `result.weight_shift[0] = limit_shift((ExpW + 1)'(weight_top - info0.weight.exp));` | `result.weight_shift[0] = limit_shift((ExpW - 1)'(weight_top - info0.weight.exp));` | tb/interp_mix | |
+| 49 | rtl/oyx_eq_interp.sv | 200 | data | `result.weight_shift[0] = limit_shift((ExpW + 1)'(weight_top - info0.weight.exp));` | `result.weight_shift[0] = limit_shift((ExpW - 1)'(weight_top - info0.weight.exp));` | tb/interp_mix | equivalent: weight_top is the larger of the two weight exponents, so the difference is at most 31 and fits the 7 bits of the narrower cast unchanged (eqy on oyx_eq_interp) |
