@@ -52,3 +52,5 @@ module equal to the original on every run instead.
 | 47 | rtl/oyx_eq_interp.sv | 354 | control | `assign lpair_end = lane_go && slice_last && row_last;` | `assign lpair_end = lane_go \|\| slice_last && row_last;` | tb/interp_shapes_small | |
 | 48 | rtl/oyx_eq_interp.sv | 236 | data | `fill_src = (32'(share) >= InterpOne);` | `fill_src = (32'(share) > InterpOne);` | tb/interp_equals_split | |
 | 49 | rtl/oyx_eq_interp.sv | 200 | data | `result.weight_shift[0] = limit_shift((ExpW + 1)'(weight_top - info0.weight.exp));` | `result.weight_shift[0] = limit_shift((ExpW - 1)'(weight_top - info0.weight.exp));` | tb/interp_mix | equivalent: weight_top is the larger of the two weight exponents, so the difference is at most 31 and fits the 7 bits of the narrower cast unchanged (eqy on oyx_eq_interp) |
+| 50 | rtl/oyx_job_check.sv | 72 | control | `if (ctx_o.interp && (SymW'(s) < ctx_o.s)` | `if (ctx_o.interp \|\| (SymW'(s) < ctx_o.s)` | tb/invalid_interp_descriptor | |
+| 51 | rtl/oyx_regs_desc.sv | 110 | data | `assign fetch_high = fetch_row_q >= FirstHighRow;` | `assign fetch_high = fetch_row_q > FirstHighRow;` | tb/reg_interp_window | |
