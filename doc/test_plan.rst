@@ -1076,28 +1076,30 @@ assertions on checks them at full size.
 Mutants
 -------
 
-``make mutants`` applies each of the 41 rows of ``dv/mutants/table.md`` to
-its own copy of the repository under ``build/mutants`` and runs the test that
-the row names, which must fail. Of the rows, 22 are in control logic and 19
-in the datapath. 6 of them lie in oyx_wht, and rows 46 to 49 lie in the
-interpolation stage and the descriptor window. Those four were drawn with
-the ``--files`` and ``--since`` options of ``scripts/mutants.py draw`` from
-``oyx_eq_interp``, ``oyx_eq_interp_lane`` and the lines of ``oyx_regs``,
-``oyx_regs_desc`` and ``oyx_job_check`` that interpolation changed. The tests named are
-``unit/qrd``, ``unit/dma`` and the top-level tests ``mix_shapes``,
-``job_4x4_64qam``, ``job_sinr_layout``, ``status_levels``,
+``make mutants`` applies each of the 43 rows of ``dv/mutants/table.md`` to
+its own copy of the repository under ``build/mutants`` and runs the test
+that the row names, which must fail. Of the rows, 23 are in control logic
+and 20 in the datapath. 6 of them lie in oyx_wht, and rows 46 to 51 lie in
+the interpolation stage, the descriptor window and its checks. Rows 46 to 49
+were drawn with the ``--files`` and ``--since`` options of
+``scripts/mutants.py draw`` from ``oyx_eq_interp``, ``oyx_eq_interp_lane``
+and the lines of ``oyx_regs``, ``oyx_regs_desc`` and ``oyx_job_check`` that
+interpolation changed, and rows 50 and 51 from those lines of
+``oyx_regs_desc`` and ``oyx_job_check`` alone, which the first draw missed.
+The tests named are ``unit/qrd``, ``unit/dma`` and the top-level tests
+``mix_shapes``, ``job_4x4_64qam``, ``job_sinr_layout``, ``status_levels``,
 ``reg_perf_counters``, ``reg_irq_each_entry``, ``reg_interp_window``,
-``interp_equals_split``, ``interp_mix``, ``irc_shape_4x4`` and
-``interp_shapes_small``. The last two run with a cycle limit of ten times
-their normal length so that a mutant that hangs is stopped by the watchdog.
-A row whose waiver begins with "equivalent" passes only when eqy proves the
-mutated module equal to the original (rows 21 and 49). Any other waiver
-accepts a survivor, and the target fails if more than 2 rows carry one
-(rows 11 and 44 do).
+``interp_equals_split``, ``interp_mix``, ``invalid_interp_descriptor``,
+``irc_shape_4x4`` and ``interp_shapes_small``. The last two run with a cycle
+limit of ten times their normal length so that a mutant that hangs is
+stopped by the watchdog. A row whose waiver begins with "equivalent" passes
+only when eqy proves the mutated module equal to the original (rows 21 and
+49). Any other waiver accepts a survivor, and the target fails if more than
+2 rows carry one (rows 11 and 44 do).
 
-On the interpolation RTL, only rows 46 to 49 and the 13 rows whose lines
+On the interpolation RTL, only rows 46 to 51 and the 13 rows whose lines
 moved were run, with ``scripts/mutants.py run --parallel 2`` and their ids.
-Of these 17 rows, 15 were killed, row 49 was proved equivalent and row 11
+Of these 19 rows, 17 were killed, row 49 was proved equivalent and row 11
 survived under its waiver. The other 24 rows were last run before
 interpolation.
 

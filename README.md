@@ -144,7 +144,7 @@ memory and every completion record with the model.
 | RTL lines and branches hit by the top-level tests | at least 90% | 99.7% and 98.9%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
 | Cover points of the test plan | all | 136 of 136 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
-| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 41 rows: 37 killed, 2 proved equivalent by eqy, 2 waived. Rows 46 to 49 and the 13 rows moved by interpolation were run on the current RTL, the other 24 before it | make mutants |
+| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 43 rows: 39 killed, 2 proved equivalent by eqy, 2 waived. Rows 46 to 51 and the 13 rows moved by interpolation were run on the current RTL, the other 24 before it | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
 | oyx_wht standard-cell area against the block's | at most 10% | 17.7% (13,354 of 75,574 um2, known issue) | make synth |
 | Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 8 of 12 pass, on the release 1.0 RTL. oyx_aug, oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
