@@ -2,9 +2,11 @@
 """Draw one-line RTL faults into dv/mutants/table.md, or run every row on a copy."""
 
 import argparse
+import os
 import concurrent.futures
 import random
 import re
+import signal
 import shutil
 import subprocess
 import sys
@@ -292,11 +294,15 @@ def shell(command, cwd, log, timeout):
     with log.open("a") as out:
         out.write(f"$ {command}\n")
         out.flush()
+        # Run in a session of its own, so that a time-out stops the test too
+        proc = subprocess.Popen(
+            command, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
+            stdin=subprocess.DEVNULL, start_new_session=True)
         try:
-            return subprocess.run(
-                command, shell=True, cwd=cwd, stdout=out, stderr=subprocess.STDOUT,
-                stdin=subprocess.DEVNULL, timeout=timeout).returncode
+            return proc.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, signal.SIGKILL)
+            proc.wait()
             out.write(f"\nmutants: timed out after {timeout} s\n")
             return None
 
