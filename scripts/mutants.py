@@ -2,12 +2,12 @@
 """Draw one-line RTL faults into dv/mutants/table.md, or run every row on a copy."""
 
 import argparse
-import os
 import concurrent.futures
+import os
 import random
 import re
-import signal
 import shutil
+import signal
 import subprocess
 import sys
 import time
