@@ -31,6 +31,7 @@ rtl/oyx_dma_wr.sv
 rtl/oyx_dma.sv
 
 // Whitening
+rtl/oyx_wht_mul.sv
 rtl/oyx_wht_mac.sv
 rtl/oyx_wht_stage.sv
 rtl/oyx_wht_factor_issue.sv

@@ -26,7 +26,8 @@ module oyx_wht_mac
 );
 
   localparam int unsigned ClientW = $clog2(MacClients);
-  localparam int unsigned SumW = 17;
+  localparam int unsigned SampleW = 16;
+  localparam int unsigned SumW = SampleW + 1;
   localparam int unsigned CoefSumW = CoefW + 1;
 
   typedef struct packed {
@@ -154,11 +155,42 @@ module oyx_wht_mac
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int l = 0; l < MacLanes; l++) begin
-      k1_q[l] <= (ProdW - 1)'(c_q[l] * ab_q[l]);
-      k2_q[l] <= (ProdW - 1)'(a_q[l] * dmc_q[l]);
-      k3_q[l] <= (ProdW - 1)'(b_q[l] * cpd_q[l]);
+  for (genvar l = 0; l < MacLanes; l++) begin : gen_mul
+    logic signed [ProdW-2:0] k1_d;
+    logic signed [ProdW-2:0] k2_d;
+    logic signed [ProdW-2:0] k3_d;
+
+    oyx_wht_mul #(
+        .AW(CoefW),
+        .BW(SumW)
+    ) u_k1 (
+        .a_i(c_q[l]),
+        .b_i(ab_q[l]),
+        .p_o(k1_d)
+    );
+
+    oyx_wht_mul #(
+        .AW(CoefSumW),
+        .BW(SampleW)
+    ) u_k2 (
+        .a_i(dmc_q[l]),
+        .b_i(a_q[l]),
+        .p_o(k2_d)
+    );
+
+    oyx_wht_mul #(
+        .AW(CoefSumW),
+        .BW(SampleW)
+    ) u_k3 (
+        .a_i(cpd_q[l]),
+        .b_i(b_q[l]),
+        .p_o(k3_d)
+    );
+
+    always_ff @(posedge clk_i) begin
+      k1_q[l] <= k1_d;
+      k2_q[l] <= k2_d;
+      k3_q[l] <= k3_d;
     end
   end
 
@@ -196,6 +228,7 @@ module oyx_wht_mac
   localparam int unsigned HiW = AccW - LoW;
 
   acc_t [MacClients-1:0][MacLanes-1:0] acc_q;
+  acc_t [MacLanes-1:0] acc_d;
   logic rsp_valid_q;
   logic [ClientW-1:0] rsp_client_q;
 
@@ -209,16 +242,36 @@ module oyx_wht_mac
     return {lo[LoW] ? hi1 : hi0, lo[LoW-1:0]};
   endfunction
 
-  always_ff @(posedge clk_i) begin
-    if (ctl_d_q.valid) begin
-      for (int l = 0; l < MacLanes; l++) begin
-        if (ctl_d_q.first) begin
-          acc_q[ctl_d_q.client][l] <= term_q[l];
-        end else begin
-          acc_q[ctl_d_q.client][l].re <= acc_add(acc_q[ctl_d_q.client][l].re, term_q[l].re);
-          acc_q[ctl_d_q.client][l].im <= acc_add(acc_q[ctl_d_q.client][l].im, term_q[l].im);
+  always_comb begin
+    for (int l = 0; l < MacLanes; l++) begin
+      if (ctl_d_q.first) begin
+        acc_d[l] = term_q[l];
+      end else begin
+        acc_d[l].re = acc_add(acc_q[ctl_d_q.client][l].re, term_q[l].re);
+        acc_d[l].im = acc_add(acc_q[ctl_d_q.client][l].im, term_q[l].im);
+      end
+    end
+  end
+
+  // Keep only the bits that each client reads, sign-extended on the way out
+  for (genvar c = 0; c < MacClients; c++) begin : gen_acc
+    localparam int unsigned KeepW = (c == ClientFactor) ? AccW : ShortAccW;
+
+    logic signed [KeepW-1:0] re_q[MacLanes];
+    logic signed [KeepW-1:0] im_q[MacLanes];
+
+    always_ff @(posedge clk_i) begin
+      if (ctl_d_q.valid && (ctl_d_q.client == ClientW'(c))) begin
+        for (int l = 0; l < MacLanes; l++) begin
+          re_q[l] <= KeepW'(acc_d[l].re);
+          im_q[l] <= KeepW'(acc_d[l].im);
         end
       end
+    end
+
+    for (genvar l = 0; l < MacLanes; l++) begin : gen_lane
+      assign acc_q[c][l].re = AccW'(re_q[l]);
+      assign acc_q[c][l].im = AccW'(im_q[l]);
     end
   end
 

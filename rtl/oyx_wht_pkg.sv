@@ -9,7 +9,9 @@ package oyx_wht_pkg;
   localparam int unsigned CoefW = 25;
   localparam int unsigned WxW = 24;
   localparam int unsigned ProdW = 43;
-  localparam int unsigned AccW = 58;
+  localparam int unsigned AccW = 56;
+  // Accumulator bits that the fold and the whitening read
+  localparam int unsigned ShortAccW = 46;
   localparam int unsigned HalfShift = 12;
   localparam int unsigned LaneW = $clog2(MacLanes);
 
