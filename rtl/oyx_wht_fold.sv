@@ -90,8 +90,15 @@ module oyx_wht_fold
     end
   endfunction
 
-  function automatic logic [SfW-1:0] magnitude(sf_t value);
-    return value[SfW-1] ? SfW'(-value) : SfW'(value);
+  // A word with the bit length of the magnitude, found without a negation: the ones'
+  // complement of a negative part, one bit longer when the part is minus a power of two
+  function automatic logic [SfW-1:0] length_word(sf_t value);
+    logic [SfW-1:0] ones;
+    ones = value[SfW-1] ? ~value : value;
+    if (value[SfW-1] && (((ones >> 1) & ~ones) == '0)) begin
+      return {ones[SfW-2:0], 1'b1};
+    end
+    return ones;
   endfunction
 
   // Round one part by the row shift. A right shift takes all but the last bit,
@@ -111,13 +118,21 @@ module oyx_wht_fold
     return rounded[15:0];
   endfunction
 
-  // Row FIFO in a register file
+  // Row FIFO in a register file. The current row keeps its entry and is read again in
+  // every cycle, so that it needs no register of its own.
   logic     [  RowPtrW-1:0] wr_ptr_q;
   logic     [  RowPtrW-1:0] rd_ptr_q;
   logic     [RowCountW-1:0] count_q;
   logic                     pop;
   logic                     pop_q;
+  logic                     row_re;
+  logic     [  RowPtrW-1:0] row_raddr;
+  logic                     live_done;
+  logic                     live_valid;
   fbuf_wr_t                 head;
+
+  assign row_re = pop || (live_valid && !live_done);
+  assign row_raddr = rd_ptr_q + RowPtrW'(live_done);
 
   oyx_ram_1r1w #(
       .Depth  (RowDepth),
@@ -128,8 +143,8 @@ module oyx_wht_fold
       .we_i   (filt_wr_valid_i),
       .waddr_i(wr_ptr_q),
       .wdata_i(filt_wr_i),
-      .re_i   (pop),
-      .raddr_i(rd_ptr_q),
+      .re_i   (row_re),
+      .raddr_i(row_raddr),
       .rdata_o(head)
   );
 
@@ -146,16 +161,15 @@ module oyx_wht_fold
       pop_q    <= 1'b0;
     end else begin
       wr_ptr_q <= wr_ptr_q + RowPtrW'(filt_wr_valid_i);
-      rd_ptr_q <= rd_ptr_q + RowPtrW'(pop);
-      count_q  <= count_q + RowCountW'(filt_wr_valid_i) - RowCountW'(pop);
+      rd_ptr_q <= rd_ptr_q + RowPtrW'(live_done);
+      count_q  <= count_q + RowCountW'(filt_wr_valid_i) - RowCountW'(live_done);
       pop_q    <= pop;
     end
   end
 
   assign level_o = count_q;
 
-  // Current row: the FIFO output in the cycle after its read, then cur_q
-  fbuf_wr_t            cur_q;
+  // Current row and its issue state
   logic                cur_valid_q;
   logic                cur_fold_q;
   logic     [DimW-1:0] cur_m_q;
@@ -164,7 +178,6 @@ module oyx_wht_fold
   logic                cur_started_q;
 
   fbuf_wr_t            live;
-  logic                live_valid;
   logic                live_fold;
   logic     [DimW-1:0] live_m;
   logic     [DimW-2:0] live_j;
@@ -174,16 +187,16 @@ module oyx_wht_fold
 
   assign head_fold = head.w.valid && !head.killed && (wfactor_i[head.w.idx].mode != MODE_ZERO);
 
+  assign live = head;
+
   always_comb begin
     if (pop_q) begin
-      live         = head;
       live_fold    = head_fold;
       live_m       = wm_i[head.w.idx];
       live_j       = '0;
       live_group   = 1'b0;
       live_started = 1'b0;
     end else begin
-      live         = cur_q;
       live_fold    = cur_fold_q;
       live_m       = cur_m_q;
       live_j       = cur_j_q;
@@ -202,7 +215,6 @@ module oyx_wht_fold
   logic hdr_ready;
   logic hdr_push;
   logic pass_go;
-  logic live_done;
   logic rows_in_flight;
 
   assign last_j = (DimW'(live_j) == live_m - 1'b1);
@@ -248,7 +260,8 @@ module oyx_wht_fold
   // Rows that are not folded wait until the rows ahead of them are written
   assign pass_go = live_valid && !live_fold && !rows_in_flight && !clear_i;
   assign live_done = (issue && last_issue) || pass_go;
-  assign pop = (count_q != '0) && (!live_valid || live_done) && !clear_i;
+  assign pop = (live_valid ? (count_q > RowCountW'(1)) : (count_q != '0)) &&
+      (!live_valid || live_done) && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -297,12 +310,6 @@ module oyx_wht_fold
         need_group0_q <= GapW'(2 + 32'(live_rounds0));
         need_row_q    <= GapW'(2 + 32'(live_rounds));
       end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (pop_q) begin
-      cur_q <= head;
     end
   end
 
@@ -368,7 +375,7 @@ module oyx_wht_fold
     end
   end
 
-  // Capture the sums of each group and the OR of their magnitudes
+  // Capture the sums of each group and the OR of their length words
   tag_t           rsp_tag;
   logic           fold_rsp;
   sf_t            sf_re_q       [MaxM];
@@ -383,8 +390,8 @@ module oyx_wht_fold
   always_comb begin
     group_or = '0;
     for (int l = 0; l < MacLanes; l++) begin
-      group_or = group_or | magnitude(SfW'(mac_rsp_i.lane_sums[l].re)) |
-          magnitude(SfW'(mac_rsp_i.lane_sums[l].im));
+      group_or = group_or | length_word(SfW'(mac_rsp_i.lane_sums[l].re)) |
+          length_word(SfW'(mac_rsp_i.lane_sums[l].im));
     end
   end
 

@@ -82,8 +82,15 @@ module oyx_wht_stage
     return CountW'(entries >> 3);
   endfunction
 
-  function automatic logic [15:0] part_magnitude(logic signed [15:0] value);
-    return value[15] ? 16'(-value) : 16'(value);
+  // A word with the bit length of the magnitude, found without a negation: the ones'
+  // complement of a negative part, one bit longer when the part is minus a power of two
+  function automatic logic [15:0] length_word(logic signed [15:0] value);
+    logic [15:0] ones;
+    ones = value[15] ? ~value : value;
+    if (value[15] && (((ones >> 1) & ~ones) == '0)) begin
+      return {ones[14:0], 1'b1};
+    end
+    return ones;
   endfunction
 
   // Round the whitened sum, whose result fits 16 bits. A right shift takes all
@@ -357,7 +364,7 @@ module oyx_wht_stage
     end
   end
 
-  // Largest part of the task's H
+  // Bit length of the task's largest part
   logic [15:0] hmax_q;
   logic [15:0] hmax_d;
   logic [HbW-1:0] hb;
@@ -372,7 +379,7 @@ module oyx_wht_stage
       cplx16_t elem;
       elem = ret_lo.data[32*l+:32];
       if ((ElemW'({got_q, 3'(l)}) < mn)) begin
-        hmax_d = hmax_d | part_magnitude(elem.re) | part_magnitude(elem.im);
+        hmax_d = hmax_d | length_word(elem.re) | length_word(elem.im);
       end
     end
   end
