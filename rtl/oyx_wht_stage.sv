@@ -307,12 +307,13 @@ module oyx_wht_stage
   logic                step_c_q;
   logic     [DimW-2:0] step_m_q;
   logic     [PosW-1:0] step_s_q;
+  logic     [DimW-2:0] next_i;
+  logic                next_c;
+  logic     [DimW-2:0] next_m;
+  logic     [PosW-1:0] next_s;
   logic                step_last;
-  logic                issue_room;
-  logic                op_push;
+  logic                step_granted;
   mac_req_t            op_d;
-  logic     [     1:0] op_level;
-  logic                op_ready;
 
   typedef struct packed {
     logic first;
@@ -330,18 +331,42 @@ module oyx_wht_stage
   assign groups2 = (item_ctx.n > DimW'(MacLanes));
   assign step_last = (step_m_q == step_i_q) && (!groups2 || step_c_q) &&
       (DimW'(step_i_q) == item_ctx.m - 1'b1);
-  assign issue_room = (32'(op_level) + 32'(hread_q && (state_q == HEAD_ISSUE))) < 2;
+  assign step_granted = mac_req_valid_o && mac_req_ready_i;
+
+  // Read the step after a granted one, and read a refused step again, so that no
+  // issue waits in a buffer. The step counters name the oldest step not granted.
+  always_comb begin
+    next_i = step_i_q;
+    next_c = step_c_q;
+    next_m = step_m_q;
+    next_s = step_s_q;
+    if (step_granted) begin
+      if (step_m_q != step_i_q) begin
+        next_m = step_m_q + 1'b1;
+        next_s = step_s_q + PosW'(item_ctx.n);
+      end else if (!step_c_q && groups2) begin
+        next_c = 1'b1;
+        next_m = '0;
+        next_s = PosW'(MacLanes);
+      end else begin
+        next_c = 1'b0;
+        next_i = step_i_q + 1'b1;
+        next_m = '0;
+        next_s = '0;
+      end
+    end
+  end
 
   always_comb begin
     step_d = '0;
-    step_d.first = (step_m_q == '0);
-    step_d.last = (step_m_q == step_i_q);
+    step_d.first = (next_m == '0);
+    step_d.last = (next_m == next_i);
     for (int l = 0; l < MacLanes; l++) begin
-      step_d.lanes[l] = (DimW'({step_c_q, 2'(l)}) < item_ctx.n);
+      step_d.lanes[l] = (DimW'({next_c, 2'(l)}) < item_ctx.n);
     end
-    step_d.offset = step_s_q[2:0];
-    step_d.waddr = {prb_w_q.idx, step_i_q, step_m_q[DimW-2]};
-    step_d.coef_lane = step_m_q[LaneW-1:0];
+    step_d.offset = next_s[2:0];
+    step_d.waddr = {prb_w_q.idx, next_i, next_m[DimW-2]};
+    step_d.coef_lane = next_m[LaneW-1:0];
   end
 
   // Read requests of the head
@@ -353,9 +378,9 @@ module oyx_wht_stage
       HEAD_PASS: hread = (got_q + rd_off_q < h_beats) && (rd_off_q < count_q);
       HEAD_MAX:  hread = (rd_off_q < h_beats) && (rd_off_q < count_q);
       HEAD_ISSUE: begin
-        hread = (rd_off_q != '1) && issue_room;
+        hread = (rd_off_q != '1) && !(step_granted && step_last);
         hread_pair = 1'b1;
-        hread_ptr = ring_add(head_q, CountW'(step_s_q >> 3));
+        hread_ptr = ring_add(head_q, CountW'(next_s >> 3));
       end
       default:   hread = 1'b0;
     endcase
@@ -425,23 +450,8 @@ module oyx_wht_stage
     end
   end
 
-  assign op_push = hread_q && (state_q == HEAD_ISSUE);
-
-  oyx_fifo #(
-      .T    (mac_req_t),
-      .Depth(2)
-  ) u_ops (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (op_push),
-      .in_ready_o (op_ready),
-      .in_data_i  (op_d),
-      .out_valid_o(mac_req_valid_o),
-      .out_ready_i(mac_req_ready_i),
-      .out_data_o (mac_req_o),
-      .level_o    (op_level)
-  );
+  assign mac_req_valid_o = hread_q && (state_q == HEAD_ISSUE);
+  assign mac_req_o = op_d;
 
   // Pack whitened entries into beats in element order
   logic [PosW-1:0] pos_q;
@@ -692,22 +702,13 @@ module oyx_wht_stage
           end
         end
         HEAD_ISSUE: begin
-          if (hread) begin
-            if (step_last) begin
-              rd_off_q <= '1;
-            end else if (step_m_q != step_i_q) begin
-              step_m_q <= step_m_q + 1'b1;
-              step_s_q <= step_s_q + PosW'(item_ctx.n);
-            end else if (!step_c_q && groups2) begin
-              step_c_q <= 1'b1;
-              step_m_q <= '0;
-              step_s_q <= PosW'(MacLanes);
-            end else begin
-              step_c_q <= 1'b0;
-              step_i_q <= step_i_q + 1'b1;
-              step_m_q <= '0;
-              step_s_q <= '0;
-            end
+          if (step_granted && step_last) begin
+            rd_off_q <= '1;
+          end else begin
+            step_i_q <= next_i;
+            step_c_q <= next_c;
+            step_m_q <= next_m;
+            step_s_q <= next_s;
           end
           if (wh_rsp) begin
             pack_q      <= pack_d;
@@ -756,11 +757,10 @@ module oyx_wht_stage
   assign kt_occ_o = occ_q;
   assign kt_o = kt;
 
-  assign idle_o = (count_q == '0) && (state_q == HEAD_FWD) && !hread_q && !out_valid_q &&
-      (op_level == '0);
+  assign idle_o = (count_q == '0) && (state_q == HEAD_FWD) && !hread_q && !out_valid_q;
 
   logic unused;
-  assign unused = ^{op_ready, fread_q, item_q, ret_hi, item_ctx};
+  assign unused = ^{fread_q, item_q, ret_hi, item_ctx};
 
   // Credits taken from aug for beats not yet sent
   logic [AugW:0] aug_reserved_q;
@@ -788,8 +788,8 @@ module oyx_wht_stage
       AugCreditsOverflow,
       !clear_i && (32'(aug_credit_q) + 32'(aug_credit_i) + 32'(aug_refund) > HnStageBeats + 32'(aug_take)))
   `OYX_ASSERT_NEVER(AugCreditUnderflow, 32'(aug_credit_q) + 32'(aug_refund) < 32'(aug_take))
-  `OYX_ASSERT_NEVER(OpFifoOverflow, op_push && !op_ready)
   `OYX_ASSERT_NEVER(CovItemLost, cov_take_i && !cov_valid_o)
+  `OYX_ASSERT_NEVER(IssueAfterLastStep, mac_req_valid_o && (rd_off_q == '1))
   `OYX_ASSERT_NEVER(FreeBeyondStage, 32'(free_beats) > 32'(count_q))
 
 endmodule
