@@ -717,21 +717,28 @@ Head unit. For each IRC H item the head reads the task's beats once to find
 hmax and k_t, then takes ceil(M N / 8) + 1 aug credits at once and issues the
 whitening. An issue forms four entries of one row i of H~ (one group of four
 columns) and adds the term of one row m <= i: the four samples H[m][n] come
-from the two neighbouring beats that hold them, and the coefficient
-Wx[i][m] is read from the W store and broadcast to the four lanes. An 8 x 8
-task takes 72 issues. The sums are rounded by 34 - e - k_t, packed into beats
-in element order with the last flag of the H item, and followed by the noise
-beat. An H item whose PRB is killed, has no W slot or is ZERO passes through
-unchanged, followed by a killed noise beat or, for ZERO, a zero noise word.
-The first H item of a W slot is occasion 0 and the second occasion 1, and
-k_t of each is kept beside W for the fold.
+from the two neighbouring beats that hold them, and the coefficient Wx[i][m]
+is read from the W store and broadcast to the four lanes. An 8 x 8 task takes
+72 issues. The head reads the two beats of a step in the cycle before the step
+is offered to the MAC array, and reads them again when the array grants
+another client instead, so no issue waits in a buffer. The sums are rounded by
+34 - e - k_t, packed into beats in element order with the last flag of the H
+item, and followed by the noise beat. An H item whose PRB is killed, has no W
+slot or is ZERO passes through unchanged, followed by a killed noise beat or,
+for ZERO, a zero noise word. The first H item of a W slot is occasion 0 and
+the second occasion 1, and k_t of each is kept beside W for the fold.
 
 MAC array. oyx_wht_mac has four lanes. A lane forms the complex product of a
 16-bit complex sample and a 25-bit complex coefficient with three real
-multipliers (c (a + b), a (d - c) and b (c + d)) and accumulates it at 58
-bits, in one accumulator per client and lane. The factor multiplies two
-24-bit words in two issues, one on each 12-bit half of the sample, and the
-upper half is shifted by 12 bits before it is added. The pipeline is:
+multipliers (c (a + b), a (d - c) and b (c + d)) and accumulates it in one
+accumulator per client and lane. Each multiplier (oyx_wht_mul) adds one row
+per radix-4 Booth digit of its sample operand (16 or 17 bits), each row 0 or
+plus or minus once or twice the coefficient operand. The accumulators keep
+only the bits their clients read, 56 for the factor and 46 for the fold and
+the whitening, because the n low bits of a sum depend only on the n low bits
+of its terms. The factor multiplies two 24-bit words in two issues, one on
+each 12-bit half of the sample, and the upper half is shifted by 12 bits
+before it is added. The pipeline is:
 
 .. list-table::
    :header-rows: 1
@@ -745,20 +752,21 @@ upper half is shifted by 12 bits before it is added. The pipeline is:
    * - 2
      - Three real products per lane
    * - 3
-     - Real and imaginary parts, half shift
+     - Accumulate the real and imaginary parts of the product, with the half
+       shift, in one carry-save sum
    * - 4
-     - Accumulate, the upper half chosen by the carry of the lower half
-   * - 5
      - Lane sums to the client of the operation (MacLatency)
 
 The fold is granted in every cycle it asks, so its sums arrive exactly
-MacLatency cycles after each issue. The array is sized by the MAC cycles of
-an 8 x 8 PRB with two occasions, which must fit the 585 cycles that the
-equalizer takes for the PRB. The fold needs 16 rows of 12 issues (192), the
-whitening 2 x 72 (144), and the factor about 140, counted on the MAC grants
-of the unit testbench (dv/unit/wht) run with 8 x 8 jobs only, so four lanes
-are busy about 80% of the PRB. Three lanes would need 15 issues per row and
-108 per task, 456 in all before the factor, which leaves too little margin.
+MacLatency cycles after each issue. The array is sized by the MAC cycles of an
+8 x 8 PRB with two occasions, which must fit the 585 cycles that the equalizer
+takes for the PRB. The fold needs 16 rows of 12 issues (192), the whitening
+2 x 72 (144), and the factor about 140, counted on the MAC grants of the unit
+testbench (dv/unit/wht) run with 8 x 8 jobs only, so four lanes are busy about
+80% of the PRB. Three lanes would need 15 issues per row and 108 per task, 456
+in all before the factor, which leaves too little margin. Two lanes would need
+20 issues per row and 144 per task, 608 in all before the factor, more than
+the 585 cycles of the PRB.
 
 W store. The W words of eight slots (NumWSlots) are kept in a
 128 x 192 register file behind oyx_ram_1r1w, one word per slot, row and
@@ -767,22 +775,25 @@ The factor outcome of each slot (mode, e, wa, M) and the two task shifts are
 kept in flops. A slot becomes ready when its factor finishes and is freed
 when the w_last row of its PRB is written.
 
-Fold and bank_done. Rows from filt enter a 16-row FIFO (one pair at 8 x 8)
-and are taken one at a time. A folded row issues group 0 (columns 0 to 3,
-rows j from 0 to M - 1) and then group 1 (columns 4 to 7, rows j from 4), so
-an 8 x 8 row takes 12 issues: the coefficient lanes are W word (j, group)
-and the sample is G[j] in every lane. The next row starts in the cycle after
-the last issue. The sums of each group are kept with the OR of their
-magnitudes, which gives bitlen(mx) one cycle after the last group, and two
-entries a cycle are then rounded into the write register while the next row
-issues. A new row waits only when its sums would arrive before the rounding
-of the previous row has read them, which costs one cycle between 1 x 1 rows
-and up to four cycles after a change to a smaller M. A row that is not folded
-(MMSE, killed or ZERO) waits until the rows ahead of it are written and is
-then written unchanged, so rows leave in the order they came. The W slot is
-freed in the cycle of the w_last row's write. filt's bank_done marks the
-number of rows received up to it, and bank_done_o is raised one cycle after
-that many rows have been written.
+Fold and bank_done. Rows from filt enter a 16-row FIFO (one pair at 8 x 8) and
+are taken one at a time. The current row keeps its FIFO entry until its last
+issue and is read from the register file in every cycle, so it is held in no
+register of its own. A folded row issues group 0 (columns 0 to 3, rows j from
+0 to M - 1) and then group 1 (columns 4 to 7, rows j from 4), so an 8 x 8 row
+takes 12 issues: the coefficient lanes are W word (j, group) and the sample is
+G[j] in every lane. The next row starts in the cycle after the last issue. The
+sums of each group are kept with the OR of words of the same bit length as
+their magnitudes (the ones' complement of a negative part, one bit longer when
+the part is minus a power of two), which gives bitlen(mx) one cycle after the
+last group, and two entries a cycle are then rounded into the write register
+while the next row issues. A new row waits only when its sums would arrive
+before the rounding of the previous row has read them, which costs one cycle
+between 1 x 1 rows and up to four cycles after a change to a smaller M. A row
+that is not folded (MMSE, killed or ZERO) waits until the rows ahead of it are
+written and is then written unchanged, so rows leave in the order they came.
+The W slot is freed in the cycle of the w_last row's write. filt's bank_done
+marks the number of rows received up to it, and bank_done_o is raised one
+cycle after that many rows have been written.
 
 The row period depends on M alone. The cycles below were measured in
 runs of the unit testbench, between rows that were waiting in the FIFO.
@@ -813,19 +824,20 @@ runs of the unit testbench, between rows that were waiting in the FIFO.
      - 2
 
 IRC slot budget. In the IRC slot job the equalizer still needs 585 cycles per
-PRB, and oyx_wht must deliver the whitened pair and fold the filter rows within
-that pace. The fold of a pair is one burst of about 200 cycles at the end of
-the pair's QR work, and the fold releases bank_done 25 cycles after filt's own
-(both taken from a run of test perf_slot_irc with the unit's events printed).
-The factor of one 8 x 8 PRB takes 289 cycles from its start to its last W
-word on an idle MAC array (171 issues), and about 350 in the slot job, and it
-starts only when the PRB's covariance is in the staging. A whitened task takes
-about 120 cycles when the fold is idle, and up to 470 when it meets the fold
-burst of the pair before it. Covariance read, factor and whitening together
-take longer than two pairs of the equalizer, so oyx_job issues the commands
-of an IRC job three pairs ahead of the QR engine instead of two. With two
-pairs ahead the slot job took 195,221 cycles. With three it takes the figure
-given in the README (make test, test perf_slot_irc).
+PRB, and oyx_wht must deliver the whitened pair and fold the filter rows
+within that pace. The fold of a pair is one burst of about 200 cycles at the
+end of the pair's QR work, and the fold releases bank_done 25 cycles after
+filt's own (both taken from a run of test perf_slot_irc with the unit's events
+printed). The factor of one 8 x 8 PRB takes 289 cycles from its start to its
+last W word on an idle MAC array (171 issues), and about 350 in the slot job,
+and it starts only when the PRB's covariance is in the staging. A whitened
+task takes about 120 cycles when the fold is idle, and up to 470 when it meets
+the fold burst of the pair before it. These cycle counts were taken while the
+head still buffered two issues, and were not measured again. Covariance read,
+factor and whitening together take longer than two pairs of the equalizer, so
+oyx_job issues the commands of an IRC job three pairs ahead of the QR engine
+instead of two. With two pairs ahead the slot job took 195,221 cycles. With
+three it takes the figure given in the README (make test, test perf_slot_irc).
 
 DMA
 ~~~

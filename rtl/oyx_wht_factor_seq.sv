@@ -55,7 +55,7 @@ module oyx_wht_factor_seq
     output logic            w_all_done_o,
     output logic            t_idle_o,
 
-    // Covariance entry read three cycles after an exact sum's last issue
+    // Covariance entry read two cycles after an exact sum's last issue
     output logic       read_valid_o,
     output logic [5:0] read_entry_o,
 

@@ -194,62 +194,25 @@ module oyx_wht_mac
     end
   end
 
-  // Combine into complex products and apply the half shift
-  acc_t [MacLanes-1:0] term_d;
-  acc_t [MacLanes-1:0] term_q;
-  ctl_t ctl_d_q;
-
-  always_comb begin
-    for (int l = 0; l < MacLanes; l++) begin
-      logic signed [ProdW-1:0] re;
-      logic signed [ProdW-1:0] im;
-      re = ProdW'(k1_q[l]) - ProdW'(k3_q[l]);
-      im = ProdW'(k1_q[l]) + ProdW'(k2_q[l]);
-      term_d[l].re = AccW'(re) <<< (ctl_c_q.hi ? HalfShift : 0);
-      term_d[l].im = AccW'(im) <<< (ctl_c_q.hi ? HalfShift : 0);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ctl_d_q <= '0;
-    end else begin
-      ctl_d_q <= clear_i ? '0 : ctl_c_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    term_q <= term_d;
-  end
-
-  // Accumulate per client and lane. The upper half is added both with and
-  // without the carry of the lower half, so no carry crosses the whole width.
-  localparam int unsigned LoW = AccW / 2;
-  localparam int unsigned HiW = AccW - LoW;
-
+  // Accumulate per client and lane. The real and imaginary parts of the complex
+  // product and the half shift go into the same sum as the accumulator.
   acc_t [MacClients-1:0][MacLanes-1:0] acc_q;
   acc_t [MacLanes-1:0] acc_d;
   logic rsp_valid_q;
   logic [ClientW-1:0] rsp_client_q;
 
-  function automatic logic [AccW-1:0] acc_add(logic [AccW-1:0] acc, logic [AccW-1:0] term);
-    logic [  LoW:0] lo;
-    logic [HiW-1:0] hi0;
-    logic [HiW-1:0] hi1;
-    lo  = (LoW + 1)'(acc[LoW-1:0]) + (LoW + 1)'(term[LoW-1:0]);
-    hi0 = acc[AccW-1:LoW] + term[AccW-1:LoW];
-    hi1 = acc[AccW-1:LoW] + term[AccW-1:LoW] + 1'b1;
-    return {lo[LoW] ? hi1 : hi0, lo[LoW-1:0]};
-  endfunction
-
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
-      if (ctl_d_q.first) begin
-        acc_d[l] = term_q[l];
-      end else begin
-        acc_d[l].re = acc_add(acc_q[ctl_d_q.client][l].re, term_q[l].re);
-        acc_d[l].im = acc_add(acc_q[ctl_d_q.client][l].im, term_q[l].im);
-      end
+      logic signed [AccW-1:0] k1;
+      logic signed [AccW-1:0] k2;
+      logic signed [AccW-1:0] k3;
+      acc_t base;
+      k1 = AccW'(k1_q[l]) <<< (ctl_c_q.hi ? HalfShift : 0);
+      k2 = AccW'(k2_q[l]) <<< (ctl_c_q.hi ? HalfShift : 0);
+      k3 = AccW'(k3_q[l]) <<< (ctl_c_q.hi ? HalfShift : 0);
+      base = ctl_c_q.first ? '0 : acc_q[ctl_c_q.client][l];
+      acc_d[l].re = base.re + k1 - k3;
+      acc_d[l].im = base.im + k1 + k2;
     end
   end
 
@@ -261,7 +224,7 @@ module oyx_wht_mac
     logic signed [KeepW-1:0] im_q[MacLanes];
 
     always_ff @(posedge clk_i) begin
-      if (ctl_d_q.valid && (ctl_d_q.client == ClientW'(c))) begin
+      if (ctl_c_q.valid && (ctl_c_q.client == ClientW'(c))) begin
         for (int l = 0; l < MacLanes; l++) begin
           re_q[l] <= KeepW'(acc_d[l].re);
           im_q[l] <= KeepW'(acc_d[l].im);
@@ -280,8 +243,8 @@ module oyx_wht_mac
       rsp_valid_q  <= 1'b0;
       rsp_client_q <= '0;
     end else begin
-      rsp_valid_q  <= ctl_d_q.valid && ctl_d_q.last && !clear_i;
-      rsp_client_q <= ctl_d_q.client;
+      rsp_valid_q  <= ctl_c_q.valid && ctl_c_q.last && !clear_i;
+      rsp_client_q <= ctl_c_q.client;
     end
   end
 
@@ -293,7 +256,7 @@ module oyx_wht_mac
   end
 
   logic unused;
-  assign unused = ^{op_q, ctl_d_q};
+  assign unused = ^op_q;
 
   `OYX_ASSERT_ONEHOT0(OneGrant, grant)
   `OYX_ASSERT(GrantOnRequest, (grant & ~req_valid_i) == '0)

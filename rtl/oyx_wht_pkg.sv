@@ -16,7 +16,7 @@ package oyx_wht_pkg;
   localparam int unsigned LaneW = $clog2(MacLanes);
 
   // Cycles from the grant of an issue to the sums of the operation it closes
-  localparam int unsigned MacLatency = 5;
+  localparam int unsigned MacLatency = 4;
 
   // Clients in priority order
   localparam int unsigned MacClients = 3;
