@@ -408,11 +408,12 @@ entry negated, every diagonal entry negated or zero, and s2 I.
 The cover points of oyx_wht in ``dv/tb/oyx_cover_wht.sv`` record the factor
 outcomes (``wht_floored_prb``, ``wht_diagonal_prb``, ``wht_zero_prb``), a W
 store with every one of its eight slots held by a PRB, so that the next IRC
-pair waits in oyx_job (``wht_w_store_full``, bound to the W slot allocator),
-a row FIFO of the fold at 16 rows (``wht_row_fifo_full``, unreachable), and
-each pair of MAC array clients asking in the same cycle
-(``wht_fold_vs_factor``, ``wht_fold_vs_whiten``, ``wht_factor_vs_whiten``).
-Its saturation points are listed under Saturations and clamps.
+pair waits in oyx_job (``wht_w_store_full``, bound to the W slot allocator), a
+row FIFO of the fold at 16 rows, the row being issued included
+(``wht_row_fifo_full``, unreachable), and each pair of MAC array clients
+asking in the same cycle (``wht_fold_vs_factor``, ``wht_fold_vs_whiten``,
+``wht_factor_vs_whiten``). Its saturation points are listed under Saturations
+and clamps.
 
 The design review rows of the IRC plan are covered as follows.
 

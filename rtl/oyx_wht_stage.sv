@@ -463,26 +463,17 @@ module oyx_wht_stage
   cplx16_t [7:0] pack_d;
   logic [PosW-1:0] pos_d;
 
-  // Round the lane sums in the cycle they arrive, and pack them in the next
-  logic wh_rsp_q;
-  cplx16_t [MacLanes-1:0] wh_sum_q;
+  // Round the lane sums and pack them in the cycle they arrive
+  cplx16_t [MacLanes-1:0] wh_sum;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wh_rsp_q <= 1'b0;
-    end else begin
-      wh_rsp_q <= mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientWhiten)) && !clear_i;
-    end
-  end
+  assign wh_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientWhiten)) && !clear_i;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
-      wh_sum_q[l].re <= round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift_q);
-      wh_sum_q[l].im <= round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift_q);
+      wh_sum[l].re = round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift_q);
+      wh_sum[l].im = round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift_q);
     end
   end
-
-  assign wh_rsp = wh_rsp_q;
 
   always_comb begin
     logic [2:0] count;
@@ -496,7 +487,7 @@ module oyx_wht_stage
     pack_emit = 1'b0;
     for (int l = 0; l < MacLanes; l++) begin
       if (3'(l) < count) begin
-        pack_d[3'(pos_q)+3'(l)] = wh_sum_q[l];
+        pack_d[3'(pos_q)+3'(l)] = wh_sum[l];
       end
     end
     if (wh_rsp) begin
