@@ -723,10 +723,12 @@ is read from the W store and broadcast to the four lanes. An 8 x 8 task takes
 is offered to the MAC array, and reads them again when the array grants
 another client instead, so no issue waits in a buffer. The sums are rounded by
 34 - e - k_t, packed into beats in element order with the last flag of the H
-item, and followed by the noise beat. An H item whose PRB is killed, has no W
-slot or is ZERO passes through unchanged, followed by a killed noise beat or,
-for ZERO, a zero noise word. The first H item of a W slot is occasion 0 and
-the second occasion 1, and k_t of each is kept beside W for the fold.
+item, and followed by the noise beat. The rounding shift lies in -3 to 29 (e
+of 7 to 22, wa at most 28 and hb at most 16), and the shifters cover that
+range alone. An H item whose PRB is killed, has no W slot or is ZERO passes
+through unchanged, followed by a killed noise beat or, for ZERO, a zero noise
+word. The first H item of a W slot is occasion 0 and the second occasion 1,
+and k_t of each is kept beside W for the fold.
 
 MAC array. oyx_wht_mac has four lanes. A lane forms the complex product of a
 16-bit complex sample and a 25-bit complex coefficient with three real

@@ -62,6 +62,14 @@ module oyx_wht_stage
   localparam int signed KBias = 49;
   localparam int signed ZBias = 34;
 
+  // The rounding shift of a whitened task lies in -3 to 29, from e of 7 to 22,
+  // k_t of at most 15 and at least 5 - e (wa at most 28, hb at most 16), so the
+  // shifters of the rounding take only the bits of that range
+  localparam int signed ZShiftMin = -3;
+  localparam int signed ZShiftMax = 29;
+  localparam int unsigned LeftW = 2;
+  localparam int unsigned RightW = 5;
+
   if (Depth % 2 != 0) begin : gen_bad_depth
     $fatal(1, "The staging ring needs an even depth");
   end
@@ -100,9 +108,9 @@ module oyx_wht_stage
                                                  logic signed [KW:0] shift);
     logic signed [16:0] top;
     if (shift <= 0) begin
-      return value[15:0] <<< (-shift);
+      return value[15:0] <<< LeftW'(-shift);
     end
-    top = 17'(value >>> (shift - 1));
+    top = 17'(value >>> RightW'(shift - 1));
     return 16'((18'(top) + 18'sd1) >>> 1);
   endfunction
 
@@ -781,6 +789,8 @@ module oyx_wht_stage
   `OYX_ASSERT_NEVER(AugCreditUnderflow, 32'(aug_credit_q) + 32'(aug_refund) < 32'(aug_take))
   `OYX_ASSERT_NEVER(CovItemLost, cov_take_i && !cov_valid_o)
   `OYX_ASSERT_NEVER(IssueAfterLastStep, mac_req_valid_o && (rd_off_q == '1))
+  `OYX_ASSERT(WhitenShiftInRange,
+              wh_rsp |-> ((32'(zshift_q) >= ZShiftMin) && (32'(zshift_q) <= ZShiftMax)))
   `OYX_ASSERT_NEVER(FreeBeyondStage, 32'(free_beats) > 32'(count_q))
 
 endmodule
