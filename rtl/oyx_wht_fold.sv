@@ -46,6 +46,8 @@ module oyx_wht_fold
   localparam int unsigned CountW = RowPtrW + 2;
   localparam int unsigned SfW = 46;
   localparam int unsigned LenW = 6;
+  // A right shift is sh - 1 with sh at most SfW - 15, so it fits five bits
+  localparam int unsigned RShiftW = 5;
   localparam int unsigned BaseW = 11;
   localparam int unsigned ExpSumW = 12;
   localparam int unsigned GapW = 3;
@@ -104,7 +106,7 @@ module oyx_wht_fold
   // Round one part by the row shift. A right shift takes all but the last bit,
   // then adds the rounding bit, because the shifted value fits 17 bits.
   function automatic logic signed [15:0] round_part(sf_t value, logic right,
-                                                    logic [LenW-1:0] rshift, logic [3:0] lshift);
+                                                    logic [RShiftW-1:0] rshift, logic [3:0] lshift);
     logic signed [16:0] top;
     logic signed [17:0] rounded;
     if (!right) begin
@@ -406,13 +408,13 @@ module oyx_wht_fold
   end
 
   // Row shift from the largest magnitude
-  logic                   zero_q;
-  logic                   right_q;
-  logic        [LenW-1:0] rshift_q;
-  logic        [     3:0] lshift_q;
-  logic signed [  LenW:0] sh_q;
-  logic        [LenW-1:0] or_len;
-  logic signed [  LenW:0] sh;
+  logic                      zero_q;
+  logic                      right_q;
+  logic        [RShiftW-1:0] rshift_q;
+  logic        [        3:0] lshift_q;
+  logic signed [     LenW:0] sh_q;
+  logic        [   LenW-1:0] or_len;
+  logic signed [     LenW:0] sh;
 
   assign or_len = bit_length(or_q);
   assign sh = (LenW + 1)'(or_len) - (LenW + 1)'(MantBits);
@@ -421,7 +423,7 @@ module oyx_wht_fold
     if (shift_valid_q) begin
       zero_q   <= (or_q == '0);
       right_q  <= (sh > 0);
-      rshift_q <= LenW'(sh - 1'b1);
+      rshift_q <= RShiftW'(sh - 1'b1);
       lshift_q <= 4'(-sh);
       sh_q     <= sh;
     end

@@ -44,7 +44,7 @@ module equal to the original on every run instead.
 | 31 | rtl/oyx_qrd_chain.sv | 242 | data | `.a_i  ($signed({1'b0, rsp_y_q})),` | `.a_i  ($signed({1'b1, rsp_y_q})),` | unit/qrd | |
 | 35 | rtl/oyx_wht_stage.sv | 585 | control | `if (state_q == HEAD_NOISE) begin` | `if (state_q != HEAD_NOISE) begin` | tb/irc_shape_4x4 | |
 | 37 | rtl/oyx_wht_mac.sv | 51 | data | `grant[c] = 1'b1;` | `grant[c] = 1'b0;` | tb/irc_shape_4x4 | |
-| 40 | rtl/oyx_wht_fold.sv | 163 | control | `wr_ptr_q <= wr_ptr_q + RowPtrW'(filt_wr_valid_i);` | `wr_ptr_q <= wr_ptr_q - RowPtrW'(filt_wr_valid_i);` | tb/irc_shape_4x4 | |
+| 40 | rtl/oyx_wht_fold.sv | 165 | control | `wr_ptr_q <= wr_ptr_q + RowPtrW'(filt_wr_valid_i);` | `wr_ptr_q <= wr_ptr_q - RowPtrW'(filt_wr_valid_i);` | tb/irc_shape_4x4 | |
 | 41 | rtl/oyx_wht_stage.sv | 581 | control | `if (state_q == HEAD_FLUSH) begin` | `if (state_q != HEAD_FLUSH) begin` | tb/irc_shape_4x4 | |
 | 44 | rtl/oyx_wht_factor_seq.sv | 589 | control | `if (l_write && rsp_tag.crit) begin` | `if (l_write \|\| rsp_tag.crit) begin` | tb/irc_shape_4x4 | Survives because it is equivalent in every reachable state, which the script's eqy run cannot prove because the module alone has free inputs. The tags of the MAC delay line are zero when no issue is pushed, and only an L issue carries crit, so rsp_tag.crit implies l_write, and the mutant reads l_write alone. The critical L entry of a column is dispatched before the other L entries and the delay line keeps their order, so the first L write after a column opens is the critical one, and the previous column's L writes finish before the next column opens. With the mutant, 10 IRC tests ran with exactly the cycle counts of the unmutated design. |
 | 45 | rtl/oyx_wht_factor_seq.sv | 361 | data | `op_step_q <= op_step_q + 1'b1;` | `op_step_q <= op_step_q + 1'b0;` | tb/irc_shape_4x4 | |
