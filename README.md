@@ -131,8 +131,8 @@ memory and every completion record with the model.
 | QR engine busy in the slot job | at least 85% | 99.1% | make test (perf_slot) |
 | Equalizer busy in the slot job | at least 85% | 97.5% | make test (perf_slot) |
 | QR pair at 8 x 8 | at most 640 cycles | 561 cycles | make test (unit/qrd) |
-| IRC slot job, same shape | at most 184,000 cycles | 169,169 cycles | make test (perf_slot_irc) |
-| QR engine and equalizer busy in the IRC slot job | at least 85% each | 98.9% and 93.0% | make test (perf_slot_irc) |
+| IRC slot job, same shape | at most 184,000 cycles | 161,714 cycles | make test (perf_slot_irc) |
+| QR engine and equalizer busy in the IRC slot job | at least 85% each | 98.8% and 97.2% | make test (perf_slot_irc) |
 | Mean equalized symbol error against NumPy MMSE, 2,000 channels | at most -40 dB | -55.8 dB | make accuracy |
 | LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 664,781 bits | make accuracy |
 | Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 7,990 layers | make accuracy |
@@ -145,7 +145,7 @@ memory and every completion record with the model.
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 37 rows: 34 killed, 1 proved equivalent by eqy, 2 waived | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
-| oyx_wht standard-cell area against the block's | at most 10% | 17.7% (13,354 of 75,574 um2, known issue) | make synth |
+| oyx_wht standard-cell area against the block's | at most 10% | 16.5% (12,327 of about 74,549 um2, known issue) | make synth |
 | Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 8 of 12 pass, oyx_aug and oyx_wht not routed, oyx_qrd and oyx_eq split into parts that are not yet laid out (table below, known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
@@ -191,16 +191,18 @@ slot through them. The whole-block figures below include every change.
 | oyx_eq | 114,412 | 14,876 um2 | 4 fakeregfile_128x64 (1,124 um2) | +658 ps |
 | oyx_demap | 38,300 | 4,544 um2 | none | +445 ps |
 | oyx_pack | 13,493 | 1,754 um2 | none | +1,018 ps |
-| oyx_wht | 106,647 | 13,354 um2 | 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2) | +171 ps |
+| oyx_wht | 102,177 | 12,327 um2 | 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2) | +417 ps |
 
 The whole block synthesized flat by make synth has 587,256 standard cells
 on 75,574 um2 and 55 register file macros on 9,159 um2, 84,732 um2 in all.
 Its worst setup slack at WC before placement is +18 ps (a QR lane product
 into its accumulator), and no endpoint fails, so TNS is 0. Synthesis took
 68 minutes with a peak of 2.7 GB, on a machine shared with other jobs. It
-was run on the IRC RTL before the last two changes of oyx_wht: the fold now
-holds one bank done instead of two, which removes a few flops, and a factor
-assertion moved, which synthesis does not see. On the release RTL, before IRC and the
+was run on the IRC RTL before the rework of oyx_wht that took the unit alone
+from 13,352 to 12,327 um2 (`SYNTH_UNIT=oyx_wht make synth` on both), and was
+not run again, so the block's standard-cell area with the rework is given as
+75,574 um2 less that difference, about 74,549 um2. The netlist checks below
+are of the same earlier run. On the release RTL, before IRC and the
 three-multiplier QR lanes, the same run gave 504,447 cells on 64,999 um2 and
 +82 ps.
 
@@ -273,15 +275,26 @@ slot counters, and these units were not laid out again.
 Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
-- oyx_wht's standard-cell area is 13,354 um2 (`SYNTH_UNIT=oyx_wht make
-  synth`), 17.7% of the block's 75,574 um2 (make synth), against a target
-  of at most 10%. Most of
-  it is the four-lane MAC array of twelve real multipliers and its
-  accumulators, the factor's L store of 1,344 flops and its wide sums, and
-  the fold and staging registers. The factor was cut from 4,216 to 3,520
-  um2 without reaching the target. Closing it needs a narrower array or the
-  L store in a register file, which this release does not have.
-- oyx_wht has not been laid out. At 106,647 cells it is over the
+- oyx_wht's standard-cell area is 12,327 um2 (`SYNTH_UNIT=oyx_wht make
+  synth`), 16.5% of the block's, against a target of at most 10%. It was
+  13,352 um2 before the MAC products were built from Booth rows, the
+  accumulators were cut to the bits their clients read, the MAC combine
+  stage, the whitening issue buffer and the fold's current-row register were
+  removed, the magnitudes lost their negations and the rounding shifters
+  were cut to the range of their shifts. Most of what remains is the
+  four-lane MAC array (twelve real multipliers, an accumulator set per
+  client and the pipeline registers), the factor's L store of 1,344 flops
+  with four read ports, the factor's wide sums and roundings, and the fold
+  and staging registers. A narrower array does not fit the slot: two lanes
+  need 608 MAC cycles per 8 x 8 PRB before the factor, against the 585 that
+  the equalizer spends on it. The L store stays in flops, because a column
+  of L products writes up to four entries in one cycle and a sum over k
+  reads four entries of two rows in one issue, so register files with one
+  write and one read port would need a bank per row and a copy per read
+  port, with more macro area than the flops they replace. Meeting 10% needs
+  another factor schedule or narrower whitening arithmetic, which this
+  release does not have.
+- oyx_wht has not been laid out. At 102,177 cells it is over the
   40,000-cell limit of make pnr, and no reduced size or split of it into
   parts is set up in syn/config.mk yet.
 - An exactly rank-one covariance (one interferer and no noise) can be
