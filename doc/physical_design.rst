@@ -158,10 +158,10 @@ clock with the port budgets applied to its own ports.
      - none
      - +1,018 ps
    * - oyx_wht
-     - 106,647
-     - 13,354 um2
+     - 102,177
+     - 12,327 um2
      - 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2)
-     - +171 ps
+     - +417 ps
 
 Not every unit was synthesized on the current RTL. oyx_qrd was synthesized
 after its lanes moved to three real multipliers per complex product, and its
@@ -329,9 +329,9 @@ followed by ``syn/synth_report.tcl`` through the ``run`` target of the flow,
 as ``make synth`` does. Cells are counted like those of the other parts,
 macros included, and the slack is that of the data paths at WC before
 placement. Every part meets the clock, and none has been laid out. The
-figures are of the oyx_wht RTL of release 1.1 (commit bb08184), and they
-will change when the area of oyx_wht is reduced (see the known issues in the
-README).
+figures are of the oyx_wht RTL of release 1.1 (commit bb08184), before the
+rework that took the unit from 13,352 to 12,327 um2, and were not measured
+again.
 
 The parts add up to more than the 106,647 cells of the whole unit, for two
 reasons. About 8,300 cells of oyx_wht_rest are buffers on nets that only

@@ -62,6 +62,14 @@ module oyx_wht_stage
   localparam int signed KBias = 49;
   localparam int signed ZBias = 34;
 
+  // The rounding shift of a whitened task lies in -3 to 29, from e of 7 to 22,
+  // k_t of at most 15 and at least 5 - e (wa at most 28, hb at most 16), so the
+  // shifters of the rounding take only the bits of that range
+  localparam int signed ZShiftMin = -3;
+  localparam int signed ZShiftMax = 29;
+  localparam int unsigned LeftW = 2;
+  localparam int unsigned RightW = 5;
+
   if (Depth % 2 != 0) begin : gen_bad_depth
     $fatal(1, "The staging ring needs an even depth");
   end
@@ -82,8 +90,15 @@ module oyx_wht_stage
     return CountW'(entries >> 3);
   endfunction
 
-  function automatic logic [15:0] part_magnitude(logic signed [15:0] value);
-    return value[15] ? 16'(-value) : 16'(value);
+  // A word with the bit length of the magnitude, found without a negation: the ones'
+  // complement of a negative part, one bit longer when the part is minus a power of two
+  function automatic logic [15:0] length_word(logic signed [15:0] value);
+    logic [15:0] ones;
+    ones = value[15] ? ~value : value;
+    if (value[15] && (((ones >> 1) & ~ones) == '0)) begin
+      return {ones[14:0], 1'b1};
+    end
+    return ones;
   endfunction
 
   // Round the whitened sum, whose result fits 16 bits. A right shift takes all
@@ -93,9 +108,9 @@ module oyx_wht_stage
                                                  logic signed [KW:0] shift);
     logic signed [16:0] top;
     if (shift <= 0) begin
-      return value[15:0] <<< (-shift);
+      return value[15:0] <<< LeftW'(-shift);
     end
-    top = 17'(value >>> (shift - 1));
+    top = 17'(value >>> RightW'(shift - 1));
     return 16'((18'(top) + 18'sd1) >>> 1);
   endfunction
 
@@ -300,12 +315,13 @@ module oyx_wht_stage
   logic                step_c_q;
   logic     [DimW-2:0] step_m_q;
   logic     [PosW-1:0] step_s_q;
+  logic     [DimW-2:0] next_i;
+  logic                next_c;
+  logic     [DimW-2:0] next_m;
+  logic     [PosW-1:0] next_s;
   logic                step_last;
-  logic                issue_room;
-  logic                op_push;
+  logic                step_granted;
   mac_req_t            op_d;
-  logic     [     1:0] op_level;
-  logic                op_ready;
 
   typedef struct packed {
     logic first;
@@ -323,18 +339,42 @@ module oyx_wht_stage
   assign groups2 = (item_ctx.n > DimW'(MacLanes));
   assign step_last = (step_m_q == step_i_q) && (!groups2 || step_c_q) &&
       (DimW'(step_i_q) == item_ctx.m - 1'b1);
-  assign issue_room = (32'(op_level) + 32'(hread_q && (state_q == HEAD_ISSUE))) < 2;
+  assign step_granted = mac_req_valid_o && mac_req_ready_i;
+
+  // Read the step after a granted one, and read a refused step again, so that no
+  // issue waits in a buffer. The step counters name the oldest step not granted.
+  always_comb begin
+    next_i = step_i_q;
+    next_c = step_c_q;
+    next_m = step_m_q;
+    next_s = step_s_q;
+    if (step_granted) begin
+      if (step_m_q != step_i_q) begin
+        next_m = step_m_q + 1'b1;
+        next_s = step_s_q + PosW'(item_ctx.n);
+      end else if (!step_c_q && groups2) begin
+        next_c = 1'b1;
+        next_m = '0;
+        next_s = PosW'(MacLanes);
+      end else begin
+        next_c = 1'b0;
+        next_i = step_i_q + 1'b1;
+        next_m = '0;
+        next_s = '0;
+      end
+    end
+  end
 
   always_comb begin
     step_d = '0;
-    step_d.first = (step_m_q == '0);
-    step_d.last = (step_m_q == step_i_q);
+    step_d.first = (next_m == '0);
+    step_d.last = (next_m == next_i);
     for (int l = 0; l < MacLanes; l++) begin
-      step_d.lanes[l] = (DimW'({step_c_q, 2'(l)}) < item_ctx.n);
+      step_d.lanes[l] = (DimW'({next_c, 2'(l)}) < item_ctx.n);
     end
-    step_d.offset = step_s_q[2:0];
-    step_d.waddr = {prb_w_q.idx, step_i_q, step_m_q[DimW-2]};
-    step_d.coef_lane = step_m_q[LaneW-1:0];
+    step_d.offset = next_s[2:0];
+    step_d.waddr = {prb_w_q.idx, next_i, next_m[DimW-2]};
+    step_d.coef_lane = next_m[LaneW-1:0];
   end
 
   // Read requests of the head
@@ -346,9 +386,9 @@ module oyx_wht_stage
       HEAD_PASS: hread = (got_q + rd_off_q < h_beats) && (rd_off_q < count_q);
       HEAD_MAX:  hread = (rd_off_q < h_beats) && (rd_off_q < count_q);
       HEAD_ISSUE: begin
-        hread = (rd_off_q != '1) && issue_room;
+        hread = (rd_off_q != '1) && !(step_granted && step_last);
         hread_pair = 1'b1;
-        hread_ptr = ring_add(head_q, CountW'(step_s_q >> 3));
+        hread_ptr = ring_add(head_q, CountW'(next_s >> 3));
       end
       default:   hread = 1'b0;
     endcase
@@ -357,7 +397,7 @@ module oyx_wht_stage
     end
   end
 
-  // Largest part of the task's H
+  // Bit length of the task's largest part
   logic [15:0] hmax_q;
   logic [15:0] hmax_d;
   logic [HbW-1:0] hb;
@@ -372,7 +412,7 @@ module oyx_wht_stage
       cplx16_t elem;
       elem = ret_lo.data[32*l+:32];
       if ((ElemW'({got_q, 3'(l)}) < mn)) begin
-        hmax_d = hmax_d | part_magnitude(elem.re) | part_magnitude(elem.im);
+        hmax_d = hmax_d | length_word(elem.re) | length_word(elem.im);
       end
     end
   end
@@ -418,23 +458,8 @@ module oyx_wht_stage
     end
   end
 
-  assign op_push = hread_q && (state_q == HEAD_ISSUE);
-
-  oyx_fifo #(
-      .T    (mac_req_t),
-      .Depth(2)
-  ) u_ops (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .in_valid_i (op_push),
-      .in_ready_o (op_ready),
-      .in_data_i  (op_d),
-      .out_valid_o(mac_req_valid_o),
-      .out_ready_i(mac_req_ready_i),
-      .out_data_o (mac_req_o),
-      .level_o    (op_level)
-  );
+  assign mac_req_valid_o = hread_q && (state_q == HEAD_ISSUE);
+  assign mac_req_o = op_d;
 
   // Pack whitened entries into beats in element order
   logic [PosW-1:0] pos_q;
@@ -446,26 +471,17 @@ module oyx_wht_stage
   cplx16_t [7:0] pack_d;
   logic [PosW-1:0] pos_d;
 
-  // Round the lane sums in the cycle they arrive, and pack them in the next
-  logic wh_rsp_q;
-  cplx16_t [MacLanes-1:0] wh_sum_q;
+  // Round the lane sums and pack them in the cycle they arrive
+  cplx16_t [MacLanes-1:0] wh_sum;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wh_rsp_q <= 1'b0;
-    end else begin
-      wh_rsp_q <= mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientWhiten)) && !clear_i;
-    end
-  end
+  assign wh_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientWhiten)) && !clear_i;
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
-      wh_sum_q[l].re <= round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift_q);
-      wh_sum_q[l].im <= round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift_q);
+      wh_sum[l].re = round_z(ZW'(mac_rsp_i.lane_sums[l].re), zshift_q);
+      wh_sum[l].im = round_z(ZW'(mac_rsp_i.lane_sums[l].im), zshift_q);
     end
   end
-
-  assign wh_rsp = wh_rsp_q;
 
   always_comb begin
     logic [2:0] count;
@@ -479,7 +495,7 @@ module oyx_wht_stage
     pack_emit = 1'b0;
     for (int l = 0; l < MacLanes; l++) begin
       if (3'(l) < count) begin
-        pack_d[3'(pos_q)+3'(l)] = wh_sum_q[l];
+        pack_d[3'(pos_q)+3'(l)] = wh_sum[l];
       end
     end
     if (wh_rsp) begin
@@ -685,22 +701,13 @@ module oyx_wht_stage
           end
         end
         HEAD_ISSUE: begin
-          if (hread) begin
-            if (step_last) begin
-              rd_off_q <= '1;
-            end else if (step_m_q != step_i_q) begin
-              step_m_q <= step_m_q + 1'b1;
-              step_s_q <= step_s_q + PosW'(item_ctx.n);
-            end else if (!step_c_q && groups2) begin
-              step_c_q <= 1'b1;
-              step_m_q <= '0;
-              step_s_q <= PosW'(MacLanes);
-            end else begin
-              step_c_q <= 1'b0;
-              step_i_q <= step_i_q + 1'b1;
-              step_m_q <= '0;
-              step_s_q <= '0;
-            end
+          if (step_granted && step_last) begin
+            rd_off_q <= '1;
+          end else begin
+            step_i_q <= next_i;
+            step_c_q <= next_c;
+            step_m_q <= next_m;
+            step_s_q <= next_s;
           end
           if (wh_rsp) begin
             pack_q      <= pack_d;
@@ -749,11 +756,10 @@ module oyx_wht_stage
   assign kt_occ_o = occ_q;
   assign kt_o = kt;
 
-  assign idle_o = (count_q == '0) && (state_q == HEAD_FWD) && !hread_q && !out_valid_q &&
-      (op_level == '0);
+  assign idle_o = (count_q == '0) && (state_q == HEAD_FWD) && !hread_q && !out_valid_q;
 
   logic unused;
-  assign unused = ^{op_ready, fread_q, item_q, ret_hi, item_ctx};
+  assign unused = ^{fread_q, item_q, ret_hi, item_ctx};
 
   // Credits taken from aug for beats not yet sent
   logic [AugW:0] aug_reserved_q;
@@ -781,8 +787,10 @@ module oyx_wht_stage
       AugCreditsOverflow,
       !clear_i && (32'(aug_credit_q) + 32'(aug_credit_i) + 32'(aug_refund) > HnStageBeats + 32'(aug_take)))
   `OYX_ASSERT_NEVER(AugCreditUnderflow, 32'(aug_credit_q) + 32'(aug_refund) < 32'(aug_take))
-  `OYX_ASSERT_NEVER(OpFifoOverflow, op_push && !op_ready)
   `OYX_ASSERT_NEVER(CovItemLost, cov_take_i && !cov_valid_o)
+  `OYX_ASSERT_NEVER(IssueAfterLastStep, mac_req_valid_o && (rd_off_q == '1))
+  `OYX_ASSERT(WhitenShiftInRange,
+              wh_rsp |-> ((32'(zshift_q) >= ZShiftMin) && (32'(zshift_q) <= ZShiftMax)))
   `OYX_ASSERT_NEVER(FreeBeyondStage, 32'(free_beats) > 32'(count_q))
 
 endmodule
