@@ -92,13 +92,16 @@ export OYX_KEEP = term_q[463:232]
 endif
 endif
 
-# Place the ports of a part one track apart, because a part has thousands of
-# ports and the default spacing of two tracks does not fit them on the die edge
+# Place the ports of a part on two layers in each direction, because a part
+# has thousands of ports, more than one layer holds on the die edge. Ports one
+# track apart on one layer fit, but left clk_i too close to its neighbours
+# for the router's spacing rules.
 OYX_PARTS = oyx_qrd_rest oyx_qrd_lane oyx_eq_rest oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi \
   oyx_wht_rest oyx_wht_stage oyx_wht_factor_rest oyx_wht_factor_seq oyx_wht_mac_rest \
   oyx_wht_mul_lo oyx_wht_mul_hi
 ifneq ($(filter $(OYX_PARTS),$(OYX_UNIT)),)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
 endif
 
 # Cut the part out of its unit
