@@ -154,7 +154,7 @@ package oyx_pkg;
   localparam logic [ApbAddrW-1:0] RegCmplPop = 12'h0E0;
 
   localparam logic [31:0] IdValue = 32'h4F59_584D;
-  localparam logic [31:0] VersionValue = 32'h0001_0001;
+  localparam logic [31:0] VersionValue = 32'h0001_0002;
 
   // CTRL bits
   localparam int unsigned CtrlEnableBit = 0;

@@ -9,6 +9,7 @@
 
 #include "log.h"
 #include "oyx_model.h"
+#include "oyx_regs.h"
 #include "pins.h"
 #include "stimulus.h"
 
@@ -236,7 +237,7 @@ uint32_t ModelDut::reg_read(uint16_t addr) const {
     case 0x000:
       return 0x4F59584D;
     case 0x004:
-      return 0x00010001;
+      return OYX_VERSION_VALUE;
     case 0x008:
       return enable_ ? 1 : 0;
     case 0x00C:

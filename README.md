@@ -1,8 +1,8 @@
 # Oyonnax-MIMO
 
-Release 1.1, which adds interference-rejection combining. The VERSION
-register reads 0x00010001, and the figures and layouts that are still missing
-are listed under Known issues.
+Release 1.2, which adds filter interpolation between DMRS occasions. The
+VERSION register reads 0x00010002, and the figures and layouts that are still
+missing are listed under Known issues.
 
 Oyonnax-MIMO is a linear MMSE uplink MIMO detector for up to 8 receive
 antennas and 8 layers, written in SystemVerilog. For every PRB and DMRS
@@ -10,8 +10,9 @@ occasion it decomposes the channel stacked on sigma times the identity by
 modified Gram-Schmidt, forms the square-root MMSE filter with its unbiasing
 gain, and turns the data REs into 8-bit max-log LLRs for QPSK to 256-QAM.
 In an interference-rejection combining (IRC) job it first whitens each PRB
-with the Cholesky factor of its noise and interference covariance. A
-bit-exact C++ model ships with it.
+with the Cholesky factor of its noise and interference covariance. With two
+DMRS occasions, an interpolated job gives every data symbol its own mix of
+the two occasions' filters. A bit-exact C++ model ships with it.
 
 ```
             +----------+ descriptors +---------+  pairs  +---------+  rows  +----------+
@@ -56,6 +57,13 @@ bit-exact C++ model ships with it.
   with a per-task shift, the unchanged MMSE arithmetic runs on it, and the
   whitening is folded into the filter rows. MMSE jobs are bit-exact with
   release 1.0, and MMSE and IRC jobs mix back to back without draining.
+- Filter interpolation between the two DMRS occasions, selected per job by
+  descriptor bit INTERP, with a per-symbol weight of 0 to 128/128 in
+  descriptor words 16 to 19. An interpolation stage in the equalizer mixes
+  the two occasions' rows, exponents and LLR weights of each symbol into one
+  of two symbol filters while the MAC array reads the other. Weights of 0 and
+  128 copy one occasion exactly, and jobs without INTERP are bit-exact with
+  release 1.1.
 - AXI errors, abort, flush and soft reset end each job with a completion
   record and leave the next job unaffected.
 - Pipelined for 384 MHz on ASAP7. The whole block meets the clock in
@@ -128,12 +136,14 @@ memory and every completion record with the model.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,275 cycles | make test (perf_slot) |
+| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,265 cycles | make test (perf_slot) |
 | QR engine busy in the slot job | at least 85% | 99.1% | make test (perf_slot) |
 | Equalizer busy in the slot job | at least 85% | 97.5% | make test (perf_slot) |
 | QR pair at 8 x 8 | at most 640 cycles | 561 cycles | make test (unit/qrd) |
-| IRC slot job, same shape | at most 184,000 cycles | 161,714 cycles | make test (perf_slot_irc) |
+| IRC slot job, same shape | at most 184,000 cycles | 161,736 cycles | make test (perf_slot_irc) |
 | QR engine and equalizer busy in the IRC slot job | at least 85% each | 98.8% and 97.2% | make test (perf_slot_irc) |
+| Interpolated slot job, same shape, weights of DMRS at slot symbols 2 and 11 | at most 184,000 cycles | 161,219 cycles | make test (perf_slot_interp) |
+| QR engine and equalizer busy in the interpolated slot job | at least 85% each | 99.1% and 97.5% | make test (perf_slot_interp) |
 | Mean equalized symbol error against NumPy MMSE, 2,000 channels | at most -40 dB | -55.8 dB | make accuracy |
 | LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 664,781 bits | make accuracy |
 | Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 7,990 layers | make accuracy |
@@ -141,6 +151,9 @@ memory and every completion record with the model.
 | IRC equalized symbol error against NumPy IRC, 2,000 PRBs with interference | at most -40 dB | -52.9 dB | make accuracy |
 | IRC LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 702,574 bits | make accuracy |
 | IRC reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 8,092 layers | make accuracy |
+| Interpolated equalized symbol error against NumPy with the same mix, 2,000 PRBs changing within the slot | at most -40 dB | -55.4 dB | make accuracy |
+| Interpolated LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 99.9995% of 555,781 bits | make accuracy |
+| Interpolation against the nearest occasion, error against the sent symbols at 20 to 30 dB SNR | lower at every nonzero Doppler, equal at 0 Hz with exact H | lower at 100 to 500 Hz (by 0.8 to 1.6 dB), 0 of 190 PRBs differ at 0 Hz | make accuracy |
 | RTL lines and branches hit by the top-level tests | at least 90% | 99.7% and 98.9%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
 | Cover points of the test plan | all | 136 of 136 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
