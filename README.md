@@ -153,7 +153,7 @@ memory and every completion record with the model.
 | IRC reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 8,092 layers | make accuracy |
 | Interpolated equalized symbol error against NumPy with the same mix, 2,000 PRBs changing within the slot | at most -40 dB | -55.4 dB | make accuracy |
 | Interpolated LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 99.9995% of 555,781 bits | make accuracy |
-| Interpolation against the nearest occasion, error against the sent symbols at 20 to 30 dB SNR | lower at every nonzero Doppler, equal at 0 Hz with exact H | lower at 100 to 500 Hz (by 0.8 to 1.6 dB), 0 of 190 PRBs differ at 0 Hz | make accuracy |
+| Interpolation against the nearest occasion, error against the sent symbols at 20 to 30 dB SNR | lower at every nonzero Doppler, equal at 0 Hz with exact H | lower at 100 to 500 Hz (by 0.8 to 1.6 dB), and none of 190 PRBs differs at 0 Hz with exact H | make accuracy |
 | RTL lines and branches hit by the top-level tests | at least 90% | 99.7% and 98.9%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
 | Cover points of the test plan | all | 136 of 136 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
