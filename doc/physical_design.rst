@@ -408,13 +408,13 @@ layout was run on, and none of them is the current RTL.
      - +57.5 / +29.6 ps
      - routed, no DRC, pass
    * - oyx_qrd_rest
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - bb08184
+     - 15,427
+     - 2,382 um2
+     - 41.3%
+     - +159 / +1,169 ps
+     - +56.5 / +27.0 ps
+     - routed, 2 DRC violations, fail
    * - oyx_qrd_lane
      -
      -
@@ -565,5 +565,17 @@ oyx_aug was placed and given its clock tree by ``make pnr``, with no
 negative slack at WC after CTS (setup +320 ps, and hold +20.0 ps with the
 20 ps hold margin), but it has not been routed, because a route of this
 size takes about 2 hours here. The parts of oyx_qrd, oyx_eq and oyx_wht
-have been synthesized but not laid out, and lane 1 of oyx_qrd at two lanes
-is in no part.
+have been synthesized, and lane 1 of oyx_qrd at two lanes is in no part.
+
+oyx_qrd_rest is the first part laid out. It has 4,101 ports, mostly the job
+contexts of the four slots, which is more than one layer of the die edge
+holds at the flow's pin spacing of two tracks. It was laid out with its ports
+one track apart on M4 and M5. Every net was routed and every timing check
+passes, but the router left two metal spacing violations on M5 between
+clk_i and the two ports beside it, so the part fails. syn/config.mk now
+places the ports of every part on M4 and M6 and on M5 and M7 at the default
+spacing instead, which gives 5,716 places (checked on the placement of this
+run), and the part has not been laid out again with it. Its route step took
+88 minutes with a peak of 5.3 GB, with 2 router threads (``PNR_CORES=2``), on
+a machine shared with other jobs. The same route at a second thread count,
+to compare peak memory, has not been run.
