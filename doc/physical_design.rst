@@ -143,10 +143,10 @@ clock with the port budgets applied to its own ports.
      - 12 fakeregfile_32x46 (1,226 um2)
      - +1,689 ps
    * - oyx_eq
-     - 114,412
-     - 14,876 um2
-     - 4 fakeregfile_128x64 (1,124 um2)
-     - +658 ps
+     - 127,174
+     - 16,474 um2
+     - 4 fakeregfile_128x64 and 12 fakeregfile_32x46 (2,349 um2)
+     - +522 ps
    * - oyx_demap
      - 38,300
      - 4,544 um2
@@ -158,34 +158,42 @@ clock with the port budgets applied to its own ports.
      - none
      - +1,018 ps
    * - oyx_wht
-     - 106,647
-     - 13,354 um2
+     - 102,177
+     - 12,327 um2
      - 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2)
-     - +171 ps
+     - +417 ps
 
 Not every unit was synthesized on the current RTL. oyx_qrd was synthesized
 after its lanes moved to three real multipliers per complex product, and its
 worst path is the lane accumulator. With four multipliers, the previous RTL
-of its files gave 202,901 cells on 25,506 um2 and +219 ps. oyx_dma, oyx_eq,
+of its files gave 202,901 cells on 25,506 um2 and +219 ps. oyx_eq was
+synthesized with the filter interpolation stage, whose worst path runs from
+the filter store output through the first stage of a mixing lane. oyx_dma,
 oyx_demap and oyx_pack were synthesized before their AXI channels, slot
 counters and item fields were moved into shared structs and a shared
 module, and were not synthesized again. The figures of oyx_job, oyx_dma,
 oyx_aug, oyx_qrd and oyx_filt are from before IRC carried the W slot through
 them. oyx_regs was synthesized with the 20-word descriptor queue, and the
-whole-block figures are from before it.
+whole-block figures are from before it and before the interpolation stage of
+oyx_eq, which adds about 2,800 um2 to oyx_eq (3.3% of the block). The stage
+synthesized alone (SYNTH_UNIT=oyx_eq_interp) comes to 3,156 um2 with its
+macros.
 
 Memories
 --------
 
-``make elab`` lists 55 macros, 22 of them in oyx_wht (its staging ring, W
+``make elab`` lists 69 macros, 22 of them in oyx_wht (its staging ring, W
 store and row FIFO, whose use of their bits has not been counted). The RAMs
-of the other units use 106,496 of the 124,160 bits placed in their 33
-macros. The H and noise staging of oyx_aug needs 36 of its 64 rows, because
-no smaller register file is in the platform. The filter row entries of
+of the other units, apart from the symbol filters of oyx_eq, use 108,544 of
+the 127,104 bits placed in their 35 macros. The H and noise staging of
+oyx_aug needs 36 of its 64 rows, because no smaller register file is in the
+platform. The filter row entries of
 oyx_filt use 112 of 128 bits a row, and the filter banks need 8,192 of the
 17,664 bits of their twelve 32 x 46 macros, the smallest set that reads 512
-bits a cycle. The descriptor queue, the QR matrix store, the IQ buffer and
-the write buffer use every bit.
+bits a cycle. The symbol filters of oyx_eq use 4,416 of the 17,664 bits of
+their twelve 32 x 46 macros, 8 of the 32 rows, because no shallower register
+file is in the platform. The descriptor queue, the QR matrix store, the IQ
+buffer and the write buffer use every bit.
 
 Netlist checks
 --------------
@@ -321,9 +329,9 @@ followed by ``syn/synth_report.tcl`` through the ``run`` target of the flow,
 as ``make synth`` does. Cells are counted like those of the other parts,
 macros included, and the slack is that of the data paths at WC before
 placement. Every part meets the clock, and none has been laid out. The
-figures are of the oyx_wht RTL of release 1.1 (commit bb08184), and they
-will change when the area of oyx_wht is reduced (see the known issues in the
-README).
+figures are of the oyx_wht RTL of release 1.1 (commit bb08184), before the
+rework that took the unit from 13,352 to 12,327 um2, and were not measured
+again.
 
 The parts add up to more than the 106,647 cells of the whole unit, for two
 reasons. About 8,300 cells of oyx_wht_rest are buffers on nets that only
@@ -400,13 +408,13 @@ layout was run on, and none of them is the current RTL.
      - +57.5 / +29.6 ps
      - routed, no DRC, pass
    * - oyx_qrd_rest
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - bb08184
+     - 15,427
+     - 2,382 um2
+     - 41.3%
+     - +159 / +1,169 ps
+     - +56.5 / +27.0 ps
+     - routed, 2 DRC violations, fail
    * - oyx_qrd_lane
      -
      -
@@ -557,5 +565,17 @@ oyx_aug was placed and given its clock tree by ``make pnr``, with no
 negative slack at WC after CTS (setup +320 ps, and hold +20.0 ps with the
 20 ps hold margin), but it has not been routed, because a route of this
 size takes about 2 hours here. The parts of oyx_qrd, oyx_eq and oyx_wht
-have been synthesized but not laid out, and lane 1 of oyx_qrd at two lanes
-is in no part.
+have been synthesized, and lane 1 of oyx_qrd at two lanes is in no part.
+
+oyx_qrd_rest is the first part laid out. It has 4,101 ports, mostly the job
+contexts of the four slots, which is more than one layer of the die edge
+holds at the flow's pin spacing of two tracks. It was laid out with its ports
+one track apart on M4 and M5. Every net was routed and every timing check
+passes, but the router left two metal spacing violations on M5 between
+clk_i and the two ports beside it, so the part fails. syn/config.mk now
+places the ports of every part on M4 and M6 and on M5 and M7 at the default
+spacing instead, which gives 5,716 places (checked on the placement of this
+run), and the part has not been laid out again with it. Its route step took
+88 minutes with a peak of 5.3 GB, with 2 router threads (``PNR_CORES=2``), on
+a machine shared with other jobs. The same route at a second thread count,
+to compare peak memory, has not been run.

@@ -1,8 +1,8 @@
 # Oyonnax-MIMO
 
-Release 1.1, which adds interference-rejection combining. The VERSION
-register reads 0x00010001, and the figures and layouts that are still missing
-are listed under Known issues.
+Release 1.2, which adds filter interpolation between DMRS occasions. The
+VERSION register reads 0x00010002, and the figures and layouts that are still
+missing are listed under Known issues.
 
 Oyonnax-MIMO is a linear MMSE uplink MIMO detector for up to 8 receive
 antennas and 8 layers, written in SystemVerilog. For every PRB and DMRS
@@ -10,8 +10,9 @@ occasion it decomposes the channel stacked on sigma times the identity by
 modified Gram-Schmidt, forms the square-root MMSE filter with its unbiasing
 gain, and turns the data REs into 8-bit max-log LLRs for QPSK to 256-QAM.
 In an interference-rejection combining (IRC) job it first whitens each PRB
-with the Cholesky factor of its noise and interference covariance. A
-bit-exact C++ model ships with it.
+with the Cholesky factor of its noise and interference covariance. With two
+DMRS occasions, an interpolated job gives every data symbol its own mix of
+the two occasions' filters. A bit-exact C++ model ships with it.
 
 ```
             +----------+ descriptors +---------+  pairs  +---------+  rows  +----------+
@@ -56,6 +57,13 @@ bit-exact C++ model ships with it.
   with a per-task shift, the unchanged MMSE arithmetic runs on it, and the
   whitening is folded into the filter rows. MMSE jobs are bit-exact with
   release 1.0, and MMSE and IRC jobs mix back to back without draining.
+- Filter interpolation between the two DMRS occasions, selected per job by
+  descriptor bit INTERP, with a per-symbol weight of 0 to 128/128 in
+  descriptor words 16 to 19. An interpolation stage in the equalizer mixes
+  the two occasions' rows, exponents and LLR weights of each symbol into one
+  of two symbol filters while the MAC array reads the other. Weights of 0 and
+  128 copy one occasion exactly, and jobs without INTERP are bit-exact with
+  release 1.1.
 - AXI errors, abort, flush and soft reset end each job with a completion
   record and leave the next job unaffected.
 - Pipelined for 384 MHz on ASAP7. The whole block meets the clock in
@@ -128,12 +136,14 @@ memory and every completion record with the model.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,275 cycles | make test (perf_slot) |
+| Slot job, 273 PRBs, 8 x 8, 256-QAM, 12 symbols, 2 occasions | at most 184,000 cycles | 161,265 cycles | make test (perf_slot) |
 | QR engine busy in the slot job | at least 85% | 99.1% | make test (perf_slot) |
 | Equalizer busy in the slot job | at least 85% | 97.5% | make test (perf_slot) |
 | QR pair at 8 x 8 | at most 640 cycles | 561 cycles | make test (unit/qrd) |
-| IRC slot job, same shape | at most 184,000 cycles | 169,169 cycles | make test (perf_slot_irc) |
-| QR engine and equalizer busy in the IRC slot job | at least 85% each | 98.9% and 93.0% | make test (perf_slot_irc) |
+| IRC slot job, same shape | at most 184,000 cycles | 161,736 cycles | make test (perf_slot_irc) |
+| QR engine and equalizer busy in the IRC slot job | at least 85% each | 98.8% and 97.2% | make test (perf_slot_irc) |
+| Interpolated slot job, same shape, weights of DMRS at slot symbols 2 and 11 | at most 184,000 cycles | 161,219 cycles | make test (perf_slot_interp) |
+| QR engine and equalizer busy in the interpolated slot job | at least 85% each | 99.1% and 97.5% | make test (perf_slot_interp) |
 | Mean equalized symbol error against NumPy MMSE, 2,000 channels | at most -40 dB | -55.8 dB | make accuracy |
 | LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 664,781 bits | make accuracy |
 | Reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 7,990 layers | make accuracy |
@@ -141,12 +151,15 @@ memory and every completion record with the model.
 | IRC equalized symbol error against NumPy IRC, 2,000 PRBs with interference | at most -40 dB | -52.9 dB | make accuracy |
 | IRC LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 100.0000% of 702,574 bits | make accuracy |
 | IRC reported SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst over 8,092 layers | make accuracy |
+| Interpolated equalized symbol error against NumPy with the same mix, 2,000 PRBs changing within the slot | at most -40 dB | -55.4 dB | make accuracy |
+| Interpolated LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 99.9995% of 555,781 bits | make accuracy |
+| Interpolation against the nearest occasion, error against the sent symbols at 20 to 30 dB SNR | lower at every nonzero Doppler, equal at 0 Hz with exact H | lower at 100 to 500 Hz (by 0.8 to 1.6 dB), and none of 190 PRBs differs at 0 Hz with exact H | make accuracy |
 | RTL lines and branches hit by the top-level tests | at least 90% | 99.7% and 98.9%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
 | Cover points of the test plan | all | 136 of 136 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
-| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 37 rows: 34 killed, 1 proved equivalent by eqy, 2 waived | make mutants |
+| Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 43 rows: 39 killed, 2 proved equivalent by eqy, 2 waived. Rows 46 to 51 and the 13 rows moved by interpolation were run on the current RTL, the other 24 before it | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
-| oyx_wht standard-cell area against the block's | at most 10% | 17.7% (13,354 of 75,574 um2, known issue) | make synth |
+| oyx_wht standard-cell area against the block's | at most 10% | 16.5% (12,327 of about 74,549 um2, known issue) | SYNTH_UNIT=oyx_wht make synth |
 | Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 8 of 12 pass, on the release 1.0 RTL. oyx_aug, oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
@@ -184,15 +197,26 @@ release 1.0 RTL, and the other four are not routed:
 Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
-- oyx_wht's standard-cell area is 13,354 um2 (`SYNTH_UNIT=oyx_wht make
-  synth`), 17.7% of the block's 75,574 um2 (make synth), against a target
-  of at most 10%. Most of it is the four-lane MAC array of twelve real
-  multipliers and its accumulators, the factor's L store of 1,344 flops and
-  its wide sums, and the fold and staging registers. The factor was cut from
-  4,216 to 3,520 um2 without reaching the target. Closing it needs a
-  narrower array or the L store in a register file, which this release does
-  not have.
-- oyx_wht has not been laid out. At 106,647 cells it is over the
+- oyx_wht's standard-cell area is 12,327 um2 (`SYNTH_UNIT=oyx_wht make
+  synth`), 16.5% of the block's, against a target of at most 10%. It was
+  13,352 um2 before the MAC products were built from Booth rows, the
+  accumulators were cut to the bits their clients read, the MAC combine
+  stage, the whitening issue buffer and the fold's current-row register were
+  removed, the magnitudes lost their negations and the rounding shifters
+  were cut to the range of their shifts. Most of what remains is the
+  four-lane MAC array (twelve real multipliers, an accumulator set per
+  client and the pipeline registers), the factor's L store of 1,344 flops
+  with four read ports, the factor's wide sums and roundings, and the fold
+  and staging registers. A narrower array does not fit the slot: two lanes
+  need 608 MAC cycles per 8 x 8 PRB before the factor, against the 585 that
+  the equalizer spends on it. The L store stays in flops, because a column
+  of L products writes up to four entries in one cycle and a sum over k
+  reads four entries of two rows in one issue, so register files with one
+  write and one read port would need a bank per row and a copy per read
+  port, with more macro area than the flops they replace. Meeting 10% needs
+  another factor schedule or narrower whitening arithmetic, which this
+  release does not have.
+- oyx_wht has not been laid out. At 102,177 cells it is over the
   40,000-cell limit of make pnr, so it is split into seven parts, each
   below 25,000 cells and meeting the clock at WC before placement, but none
   of them has been laid out.
