@@ -373,6 +373,10 @@ void ModelDut::start_job() {
   write_error_ = false;
   fail_addr_ = 0;
   fetched_.clear();
+
+  // Start from an empty record, so a job killed before it runs posts its own tag
+  record_ = oyx::Record{};
+  record_.tag = static_cast<uint16_t>(desc_[0] & 0xFFFF);
   if (!oyx::check_desc(desc_.data(), kDescWords)) {
     oyx::Record record{};
     record.tag = static_cast<uint16_t>(desc_[0] & 0xFFFF);
