@@ -154,8 +154,8 @@ memory and every completion record with the model.
 | Interpolated equalized symbol error against NumPy with the same mix, 2,000 PRBs changing within the slot | at most -40 dB | -55.4 dB | make accuracy |
 | Interpolated LLR sign agreement, bits with float LLR above 1 | at least 99.9% | 99.9995% of 555,781 bits | make accuracy |
 | Interpolation against the nearest occasion, error against the sent symbols at 20 to 30 dB SNR | lower at every nonzero Doppler, equal at 0 Hz with exact H | lower at 100 to 500 Hz (by 0.8 to 1.6 dB), and none of 190 PRBs differs at 0 Hz with exact H | make accuracy |
-| RTL lines and branches hit by the top-level tests | at least 90% | 99.7% and 98.9%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
-| Cover points of the test plan | all | 136 of 136 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
+| RTL lines and branches hit by the top-level tests | at least 90% | 99.5% and 99.2%, with the exclusions of dv/coverage_exclusions.txt | make coverage |
+| Cover points of the test plan | all | 143 of 143 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 43 rows: 39 killed, 2 proved equivalent by eqy, 2 waived. Rows 46 to 51 and the 13 rows moved by interpolation were run on the current RTL, the other 24 before it | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
