@@ -100,17 +100,17 @@ Verilator 5.052 never counts. The excluded points are listed in
 saturation arms among them are measured by the cover points of the next
 section instead.
 
-The plan has 152 cover points: 105 cover properties and 47 covergroup bins
+The plan has 159 cover points: 112 cover properties and 47 covergroup bins
 (36 shapes and 4 modulation orders in ``pair_cg``, 7 statuses in
 ``record_cg``). The same exclusion file lists, as ``cover NAME -- reason``,
 the 16 of them that no legal input can reach, each with the reasoning from
 the arithmetic. These are reported but not required, so the target needs the
-other 136 to be hit. It fails if an unreachable point is hit, because its
+other 143 to be hit. It fails if an unreachable point is hit, because its
 reason would then be wrong.
 
-The last run of ``make coverage`` passed all 133 runs of
-``dv/tb/tests.txt`` and measured the results below. The target fails on the
-one cover point that no test hits (see Not covered).
+The last run of ``make coverage`` ran every line of ``dv/tb/tests.txt``, the
+runs listed in ``dv/known_issues.txt`` among them, and measured the results
+below.
 
 .. list-table::
    :header-rows: 1
@@ -121,13 +121,13 @@ one cover point that no test hits (see Not covered).
      - Measured by ``make coverage``
    * - Lines
      - at least 90%
-     - 1015 of 1018 (99.7%)
+     - 1054 of 1059 (99.5%)
    * - Branches
      - at least 90%
-     - 1323 of 1338 (98.9%)
+     - 1419 of 1431 (99.2%)
    * - Cover points
      - every reachable point
-     - 136 of 136, and none of the 16 unreachable points hit
+     - 143 of 143, and none of the 16 unreachable points hit
 
 Use cases
 ---------
