@@ -394,7 +394,13 @@ order: the pair side issues the H and noise commands of each task and one
 pair command to aug, and the IQ side issues one command per PRB and symbol.
 Both step their addresses by the descriptor's strides. The pair side stays at
 most two pairs ahead of the bank grants of the QR engine, and three in an IRC
-job. The IQ side is held back only by the IQ buffer credits in the DMA.
+job. The IQ side is held back by the IQ buffer credits in the DMA, and it
+offers the first command of a PRB only when every IQ command it has handed to
+the DMA has gone out on the AR channel (iq_cmd_issued_o of oyx_dma). The
+hold is needed because an offer commits its PRB. In a job with one or two
+data symbols the two-entry command queue and the offer could otherwise hold
+three PRBs past the last IQ address at a kill, where the interface allows
+one.
 
 A kill latches the first cause of the slot. The pair side then issues
 pairs, with their reads marked killed, until it has covered every PRB whose
@@ -1067,6 +1073,10 @@ assertion checks it on every beat.
      - Low for a slot from the cycle after one of its commands or write beats
        is accepted, until the last beat of every command has been delivered
        and every write burst has its response
+   * - iq_cmd_issued_o
+     - High in the cycle in which the last AR burst of an IQ command is
+       granted, so the command leaves the command queue and its ARVALID
+       rises in the next cycle
    * - rd_err_valid_o
      - One-cycle pulse in the cycle after the first SLVERR or DECERR beat of
        a read burst, with the slot and the start address of the burst

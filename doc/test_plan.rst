@@ -577,9 +577,9 @@ corner job.
    * - ``mix_random_recovery_interp``
      - The random recovery mix with INTERP on 60% of the jobs and IRC on 30%
    * - ``kill_reads_interp_mix``
-     - The same mix on six seeds whose killed job requests IQ or H items
-       past the bound of the interface specification. It is listed in
-       ``dv/known_issues.txt``
+     - The same mix on six seeds whose killed job has one or two data
+       symbols, so that whole PRBs of IQ commands can wait in the DMA when
+       the kill comes
 
 Like the IRC kill tests, the error and kill tests of this section and
 ``interp_killed_pair_*`` need several jobs started at once, so they fail on

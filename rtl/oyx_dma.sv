@@ -17,6 +17,7 @@ module oyx_dma
     input  logic    iq_cmd_valid_i,
     input  rd_cmd_t iq_cmd_i,
     output logic    iq_cmd_ready_o,
+    output logic    iq_cmd_issued_o,
 
     // Read data and returned credits
     output logic                      hn_beat_valid_o,
@@ -61,6 +62,7 @@ module oyx_dma
       .iq_cmd_valid_i (iq_cmd_valid_i),
       .iq_cmd_i       (iq_cmd_i),
       .iq_cmd_ready_o (iq_cmd_ready_o),
+      .iq_cmd_issued_o(iq_cmd_issued_o),
       .hn_beat_valid_o(hn_beat_valid_o),
       .hn_beat_o      (hn_beat_o),
       .hn_credit_i    (hn_credit_i),

@@ -20,6 +20,7 @@ module oyx_dma_rd
     input  logic    iq_cmd_valid_i,
     input  rd_cmd_t iq_cmd_i,
     output logic    iq_cmd_ready_o,
+    output logic    iq_cmd_issued_o,
 
     // Read data and returned credits
     output logic                      hn_beat_valid_o,
@@ -128,6 +129,7 @@ module oyx_dma_rd
   assign cmd = {iq_cmd_i, hn_cmd_i};
   assign hn_cmd_ready_o = cmd_ready[StreamHn];
   assign iq_cmd_ready_o = cmd_ready[StreamIq];
+  assign iq_cmd_issued_o = head_pop[StreamIq];
   assign credit_ret = {iq_credit_i, hn_credit_i};
 
   // Command queue and burst split per stream

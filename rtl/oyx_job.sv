@@ -31,6 +31,7 @@ module oyx_job
     output logic    iq_cmd_valid_o,
     output rd_cmd_t iq_cmd_o,
     input  logic    iq_cmd_ready_i,
+    input  logic    iq_cmd_issued_i,
 
     // Pairs and banks
     output logic                       pair_valid_o,
@@ -427,24 +428,25 @@ module oyx_job
   );
 
   oyx_job_iq u_iq (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .clear_i       (clear_i),
-      .job_valid_i   (iq_jobs_valid),
-      .job_slot_i    (iq_jobs_slot),
-      .job_ready_o   (iq_jobs_pop),
-      .ctx_i         (ctx_q),
-      .kill_i        (kill_o),
-      .pair_pos_i    (pair_pos_q),
-      .pair_done_i   (~hn_open_q),
-      .iq_cmd_valid_o(iq_cmd_valid_o),
-      .iq_cmd_o      (iq_cmd_o),
-      .iq_cmd_ready_i(iq_cmd_ready_i),
-      .prb_start_o   (iq_prb_start),
-      .prb_o         (iq_prb),
-      .done_o        (iq_done),
-      .slot_o        (iq_done_slot),
-      .idle_o        (iq_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .job_valid_i    (iq_jobs_valid),
+      .job_slot_i     (iq_jobs_slot),
+      .job_ready_o    (iq_jobs_pop),
+      .ctx_i          (ctx_q),
+      .kill_i         (kill_o),
+      .pair_pos_i     (pair_pos_q),
+      .pair_done_i    (~hn_open_q),
+      .iq_cmd_valid_o (iq_cmd_valid_o),
+      .iq_cmd_o       (iq_cmd_o),
+      .iq_cmd_ready_i (iq_cmd_ready_i),
+      .iq_cmd_issued_i(iq_cmd_issued_i),
+      .prb_start_o    (iq_prb_start),
+      .prb_o          (iq_prb),
+      .done_o         (iq_done),
+      .slot_o         (iq_done_slot),
+      .idle_o         (iq_idle)
   );
 
   oyx_job_banks u_banks (

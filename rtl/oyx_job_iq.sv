@@ -4,6 +4,7 @@
 
 module oyx_job_iq
   import oyx_pkg::*;
+  import oyx_dma_pkg::CmdQueueDepth;
 (
     input logic clk_i,
     input logic rst_ni,
@@ -24,6 +25,7 @@ module oyx_job_iq
     output logic    iq_cmd_valid_o,
     output rd_cmd_t iq_cmd_o,
     input  logic    iq_cmd_ready_i,
+    input  logic    iq_cmd_issued_i,
 
     // Position and end of a job on this side
     output logic             prb_start_o,
@@ -32,6 +34,8 @@ module oyx_job_iq
     output slot_t            slot_o,
     output logic             idle_o
 );
+
+  localparam int unsigned QueuedW = $clog2(CmdQueueDepth + 2);
 
   typedef enum logic [1:0] {
     IQ_IDLE,
@@ -50,6 +54,8 @@ module oyx_job_iq
   logic killed_q;
   addr_t row_q;
   addr_t cur_q;
+  logic issued_q;
+  logic [QueuedW-1:0] queued_q;
 
   job_ctx_t ctx;
   job_ctx_t load_ctx;
@@ -59,6 +65,7 @@ module oyx_job_iq
   logic boundary;
   logic killed;
   logic blocked;
+  logic wait_issue;
   logic finish_killed;
   logic cmd_fire;
   logic last_sym;
@@ -102,7 +109,11 @@ module oyx_job_iq
   assign blocked = killed && (sym_q == '0) && (prb_q >= pair_pos_i[slot_q]);
   assign finish_killed = boundary && blocked && pair_done_i[slot_q];
 
-  assign iq_cmd_valid_o = (state_q == IQ_CMD) && !blocked;
+  // Hold the first command of a PRB until every accepted command has reached the AR channel.
+  // The offer commits the PRB, and a kill may take only one PRB past the last IQ address.
+  assign wait_issue = (sym_q == '0) && (queued_q != '0);
+
+  assign iq_cmd_valid_o = (state_q == IQ_CMD) && !blocked && !wait_issue;
   assign iq_cmd_o.slot = slot_q;
   assign iq_cmd_o.addr = cur_q;
   assign iq_cmd_o.beats = beats_q;
@@ -147,6 +158,8 @@ module oyx_job_iq
       slot_q <= '0;
       sym_q <= '0;
       remaining_q <= '0;
+      issued_q <= 1'b0;
+      queued_q <= '0;
     end else if (clear_i) begin
       state_q <= IQ_IDLE;
       hold_q <= 1'b0;
@@ -154,9 +167,15 @@ module oyx_job_iq
       slot_q <= '0;
       sym_q <= '0;
       remaining_q <= '0;
+      issued_q <= 1'b0;
+      queued_q <= '0;
     end else begin
-      state_q <= state_d;
-      hold_q  <= iq_cmd_valid_o && !iq_cmd_ready_i;
+      state_q  <= state_d;
+      hold_q   <= iq_cmd_valid_o && !iq_cmd_ready_i;
+
+      // Count accepted commands until the cycle after their AR request
+      issued_q <= iq_cmd_issued_i;
+      queued_q <= queued_q + QueuedW'(cmd_fire) - QueuedW'(issued_q);
       if (load) begin
         slot_q   <= job_slot_i;
         killed_q <= 1'b0;
@@ -219,5 +238,8 @@ module oyx_job_iq
 
   `OYX_ASSERT(state_legal_a, state_q inside {IQ_IDLE, IQ_PREROLL, IQ_CMD})
   `OYX_ASSERT_STABLE(iq_cmd_stable_a, iq_cmd_valid_o, iq_cmd_ready_i, iq_cmd_o)
+  `OYX_ASSERT_NEVER(issued_unqueued_a, issued_q && (queued_q == '0))
+  `OYX_ASSERT_NEVER(queued_overflow_a,
+                    cmd_fire && !issued_q && (queued_q == QueuedW'(CmdQueueDepth + 1)))
 
 endmodule

@@ -117,6 +117,7 @@ module oyx_top
   logic                                          iq_cmd_valid;
   rd_cmd_t                                       iq_cmd;
   logic                                          iq_cmd_ready;
+  logic                                          iq_cmd_issued;
 
   // Read data
   logic                                          hn_beat_valid;
@@ -253,6 +254,7 @@ module oyx_top
       .iq_cmd_valid_o    (iq_cmd_valid),
       .iq_cmd_o          (iq_cmd),
       .iq_cmd_ready_i    (iq_cmd_ready),
+      .iq_cmd_issued_i   (iq_cmd_issued),
       .pair_valid_o      (pair_valid),
       .pair_o            (pair),
       .pair_ready_i      (pair_ready),
@@ -292,6 +294,7 @@ module oyx_top
       .iq_cmd_valid_i (iq_cmd_valid),
       .iq_cmd_i       (iq_cmd),
       .iq_cmd_ready_o (iq_cmd_ready),
+      .iq_cmd_issued_o(iq_cmd_issued),
       .hn_beat_valid_o(hn_beat_valid),
       .hn_beat_o      (hn_beat),
       .hn_credit_i    (hn_credit),

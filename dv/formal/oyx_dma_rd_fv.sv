@@ -29,6 +29,7 @@ module oyx_dma_rd_fv
 
   logic                       hn_cmd_ready;
   logic                       iq_cmd_ready;
+  logic                       iq_cmd_issued;
   logic                       hn_beat_valid;
   rd_beat_t                   hn_beat;
   logic                       iq_beat_valid;
@@ -52,6 +53,7 @@ module oyx_dma_rd_fv
       .iq_cmd_valid_i (iq_cmd_valid_i),
       .iq_cmd_i       (iq_cmd_i),
       .iq_cmd_ready_o (iq_cmd_ready),
+      .iq_cmd_issued_o(iq_cmd_issued),
       .hn_beat_valid_o(hn_beat_valid),
       .hn_beat_o      (hn_beat),
       .hn_credit_i    (hn_credit_i),
