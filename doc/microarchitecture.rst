@@ -405,7 +405,8 @@ one.
 A kill latches the first cause of the slot. The pair side then issues
 pairs, with their reads marked killed, until it has covered every PRB whose
 IQ was requested, and a last dataless pair that carries the end-of-job
-marker. The IQ side marks its remaining commands killed, finishes the PRB it
+marker. In a job with one occasion a killed pair has one task when its
+second PRB would be past the last PRB whose IQ was requested. The IQ side marks its remaining commands killed, finishes the PRB it
 has started, and then goes on only through the PRBs that the pair side has
 covered. A job is complete when pack has reported its marker and, one cycle
 later, the DMA reports the slot idle. The record is then formed and posted

@@ -577,9 +577,10 @@ corner job.
    * - ``mix_random_recovery_interp``
      - The random recovery mix with INTERP on 60% of the jobs and IRC on 30%
    * - ``kill_reads_interp_mix``
-     - The same mix on six seeds whose killed job has one or two data
+     - The same mix on eight seeds whose killed job has one or two data
        symbols, so that whole PRBs of IQ commands can wait in the DMA when
-       the kill comes
+       the kill comes. In two of them the job has one occasion, and its last
+       killed pair has one task because the next PRB's IQ was not requested
 
 Like the IRC kill tests, the error and kill tests of this section and
 ``interp_killed_pair_*`` need several jobs started at once, so they fail on

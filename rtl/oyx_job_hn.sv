@@ -102,6 +102,7 @@ module oyx_job_hn
   logic w_two_free;
   wslot_t w_first;
   wslot_t w_second;
+  logic iq_short;
   logic two_tasks;
   logic [1:0] pair_span;
 
@@ -166,8 +167,10 @@ module oyx_job_hn
   assign pair_o.killed = pair_killed_q;
   assign pair_o.w = w_q;
 
-  // Size the next pair
-  assign two_tasks = two_occ_q || (remaining_q > PrbW'(1));
+  // Size the next pair. A killed pair stops at the last PRB whose IQ was requested, because
+  // its second PRB would take the H and IQ reads one PRB past the bound of a kill.
+  assign iq_short = kill_i[slot_q] && ((prb_q + PrbW'(1)) >= iq_pos_i[slot_q]);
+  assign two_tasks = two_occ_q || ((remaining_q > PrbW'(1)) && !iq_short);
   assign pair_span = (!two_occ_q && two_tasks) ? 2'd2 : 2'd1;
 
   // A killed job keeps sending pairs with data while the IQ side has reads committed beyond them,
