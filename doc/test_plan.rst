@@ -576,10 +576,14 @@ corner job.
        job queued, as for IRC
    * - ``mix_random_recovery_interp``
      - The random recovery mix with INTERP on 60% of the jobs and IRC on 30%
-   * - ``kill_reads_interp_mix``, ``kill_reads_mix``
-     - The same mix, and the recovery mix without INTERP, on the seeds
-       whose killed job requests IQ or H items past the bound of the
-       interface specification. Both are listed in ``dv/known_issues.txt``
+   * - ``kill_reads_interp_mix``
+     - The same mix on eight seeds whose killed job has one or two data
+       symbols, so that whole PRBs of IQ commands can wait in the DMA when
+       the kill comes. In two of them the job has one occasion, and its last
+       killed pair has one task because the next PRB's IQ was not requested
+   * - ``kill_reads_mix``
+     - The recovery mix without INTERP on three seeds whose killed job has one
+       or two data symbols, like those of ``kill_reads_interp_mix``
 
 Like the IRC kill tests, the error and kill tests of this section and
 ``interp_killed_pair_*`` need several jobs started at once, so they fail on
