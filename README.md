@@ -182,14 +182,16 @@ unit and part and the RTL each was run on are given in
 [doc/physical_design.rst](doc/physical_design.rst).
 
 make pnr does not pass. Eight units are routed and pass, all of them on the
-release 1.0 RTL, and the other four are not routed:
+release 1.0 RTL, and the other four are not routed. Of the parts, only
+oyx_qrd_rest has been routed, and it fails on two spacing violations at its
+ports:
 
 | Unit | Laid out by make pnr as | Status |
 |---|---|---|
 | oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_filt, oyx_fbuf, oyx_demap, oyx_pack | the unit at product size | routed with no DRC and no negative slack at WC and BC, on the release 1.0 RTL, and not laid out again since |
 | oyx_aug | the unit at product size | placed with its clock tree, not routed |
-| oyx_qrd | two lanes, in parts oyx_qrd_rest and oyx_qrd_lane (lane 0) | not laid out, and lane 1 is in no part |
-| oyx_eq | one layer per cycle, in parts oyx_eq_rest, oyx_eq_mac_rest, oyx_eq_mul_lo and oyx_eq_mul_hi | not laid out |
+| oyx_qrd | two lanes, in parts oyx_qrd_rest and oyx_qrd_lane (lane 0) | oyx_qrd_rest routed on the release 1.1 RTL with every net routed and no negative slack, but two DRC violations; oyx_qrd_lane not laid out; lane 1 is in no part |
+| oyx_eq | one layer per cycle, in parts oyx_eq_rest, oyx_eq_mac_rest, oyx_eq_mul_lo and oyx_eq_mul_hi | not laid out, and oyx_eq_rest now holds the interpolation stage |
 | oyx_wht | product size, in parts oyx_wht_rest, oyx_wht_stage, oyx_wht_factor_rest, oyx_wht_factor_seq, oyx_wht_mac_rest, oyx_wht_mul_lo and oyx_wht_mul_hi | not laid out |
 
 ## Known issues
@@ -241,11 +243,16 @@ reason.
   and oyx_wht are not routed (Synthesis and layout above). oyx_qrd at two
   lanes and oyx_eq at one layer per cycle are still over the 40,000-cell
   limit of make pnr, because routing takes about 10 GB for 30,000 cells
-  here, so they are split into six parts. Each part meets the clock at WC
-  before placement, but none has been laid out, and lane 1 of oyx_qrd is in
-  no part. oyx_aug was placed and given its clock tree with no negative
-  slack at WC, but has not been routed, because a route of this size takes
-  about 2 hours here.
+  here, so they are split into six parts, and lane 1 of oyx_qrd is in no
+  part. Each part meets the clock at WC before placement. oyx_qrd_rest, the
+  only part laid out, was routed with its ports one track apart on one
+  layer and fails on two metal spacing violations between clk_i and its
+  neighbours (setup +159 ps and hold +56.5 ps at WC, no other failed check).
+  The parts now place their ports on two layers a direction at the default
+  spacing, and have not been laid out again. oyx_aug was placed and given
+  its clock tree with no negative slack at WC, but its route had not
+  finished in the time of the last layout run. The same route at two router
+  thread counts, to compare peak memory, has not been run.
 - The eight routed units were laid out on the release 1.0 RTL. Each of
   them has changed since, by IRC or by the move of its port fields into
   shared structs, and none has been laid out again.
