@@ -353,7 +353,8 @@ order. Routed ones were each run by ``PNR_UNITS=<unit> make pnr``, and the
 figures are those of ``syn/pnr_report.tcl``. Cells and area include the
 macros, the clock tree and the buffers added by the flow, and utilization is
 that area over the core area. The RTL column gives the commit that each
-layout was run on, and none of them is the current RTL.
+layout was run on. Commit bb08184 is release 1.1, and of the units routed
+on it only oyx_aug has the same files in the current RTL.
 
 .. list-table::
    :header-rows: 1
@@ -392,13 +393,13 @@ layout was run on, and none of them is the current RTL.
      - +75.1 / +21.8 ps
      - routed, no DRC, pass
    * - oyx_aug
-     - ab6a1f9
-     -
-     -
-     -
-     - +320 ps at WC after CTS
-     - +20.0 ps at WC after CTS
-     - not laid out, placed with its clock tree but not routed
+     - bb08184
+     - 39,962
+     - 5,880 um2
+     - 41.0%
+     - +282 / +1,370 ps
+     - +70.5 / +38.7 ps
+     - routed, no DRC, pass
    * - oyx_rsqrt
      - 949946a
      - 20,627
@@ -561,10 +562,9 @@ fields to the filter row that oyx_fbuf takes. oyx_dma took the shared AXI
 structs and slot counters, and oyx_demap and oyx_pack the shared item
 header. None of these units was laid out again.
 
-oyx_aug was placed and given its clock tree by ``make pnr``, with no
-negative slack at WC after CTS (setup +320 ps, and hold +20.0 ps with the
-20 ps hold margin), but it has not been routed, because a route of this
-size takes about 2 hours here. The parts of oyx_qrd, oyx_eq and oyx_wht
+oyx_aug was routed on the release 1.1 RTL, whose oyx_aug files are those of
+the current RTL. Its route step took 131 minutes with a peak of 12.2 GB, with
+3 router threads (``PNR_CORES=3``), on a machine shared with other jobs. The parts of oyx_qrd, oyx_eq and oyx_wht
 have been synthesized, and lane 1 of oyx_qrd at two lanes is in no part.
 
 oyx_qrd_rest is the first part laid out. It has 4,101 ports, mostly the job

@@ -160,7 +160,7 @@ memory and every completion record with the model.
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 43 rows: 39 killed, 2 proved equivalent by eqy, 2 waived. Rows 46 to 51 and the 13 rows moved by interpolation were run on the current RTL, the other 24 before it | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
 | oyx_wht standard-cell area against the block's | at most 10% | 16.5% (12,327 of about 74,549 um2, known issue) | SYNTH_UNIT=oyx_wht make synth |
-| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 8 of 12 pass, on the release 1.0 RTL. oyx_aug, oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
+| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 9 of 12 pass, 8 of them on the release 1.0 RTL. oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
 
@@ -181,15 +181,16 @@ in parts cut from the product RTL. The constraints, the figures of every
 unit and part and the RTL each was run on are given in
 [doc/physical_design.rst](doc/physical_design.rst).
 
-make pnr does not pass. Eight units are routed and pass, all of them on the
-release 1.0 RTL, and the other four are not routed. Of the parts, only
+make pnr does not pass. Nine units are routed and pass: eight on the release
+1.0 RTL, and oyx_aug on the release 1.1 RTL, whose oyx_aug files are
+current. oyx_qrd, oyx_eq and oyx_wht are laid out in parts, and of those only
 oyx_qrd_rest has been routed, and it fails on two spacing violations at its
 ports:
 
 | Unit | Laid out by make pnr as | Status |
 |---|---|---|
 | oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_filt, oyx_fbuf, oyx_demap, oyx_pack | the unit at product size | routed with no DRC and no negative slack at WC and BC, on the release 1.0 RTL, and not laid out again since |
-| oyx_aug | the unit at product size | placed with its clock tree, not routed |
+| oyx_aug | the unit at product size | routed with no DRC and no negative slack at WC and BC |
 | oyx_qrd | two lanes, in parts oyx_qrd_rest and oyx_qrd_lane (lane 0) | oyx_qrd_rest routed on the release 1.1 RTL with every net routed and no negative slack, but two DRC violations; oyx_qrd_lane not laid out; lane 1 is in no part |
 | oyx_eq | one layer per cycle, in parts oyx_eq_rest, oyx_eq_mac_rest, oyx_eq_mul_lo and oyx_eq_mul_hi | not laid out, and oyx_eq_rest now holds the interpolation stage |
 | oyx_wht | product size, in parts oyx_wht_rest, oyx_wht_stage, oyx_wht_factor_rest, oyx_wht_factor_seq, oyx_wht_mac_rest, oyx_wht_mul_lo and oyx_wht_mul_hi | not laid out |
@@ -239,8 +240,8 @@ reason.
   factor) survives as equivalent in every reachable state, which the eqy run
   of make mutants cannot prove for a module with free inputs, so it is
   waived with its reason, the second waiver beside row 11.
-- make pnr does not pass, because oyx_aug and the parts of oyx_qrd, oyx_eq
-  and oyx_wht are not routed (Synthesis and layout above). oyx_qrd at two
+- make pnr does not pass, because the parts of oyx_qrd, oyx_eq and oyx_wht
+  are not routed (Synthesis and layout above). oyx_qrd at two
   lanes and oyx_eq at one layer per cycle are still over the 40,000-cell
   limit of make pnr, because routing takes about 10 GB for 30,000 cells
   here, so they are split into six parts, and lane 1 of oyx_qrd is in no
@@ -249,9 +250,7 @@ reason.
   layer and fails on two metal spacing violations between clk_i and its
   neighbours (setup +159 ps and hold +56.5 ps at WC, no other failed check).
   The parts now place their ports on two layers a direction at the default
-  spacing, and have not been laid out again. oyx_aug was placed and given
-  its clock tree with no negative slack at WC, but its route had not
-  finished in the time of the last layout run. The same route at two router
+  spacing, and have not been laid out again. The same route at two router
   thread counts, to compare peak memory, has not been run.
 - The eight routed units were laid out on the release 1.0 RTL. Each of
   them has changed since, by IRC or by the move of its port fields into
