@@ -354,7 +354,8 @@ figures are those of ``syn/pnr_report.tcl``. Cells and area include the
 macros, the clock tree and the buffers added by the flow, and utilization is
 that area over the core area. The RTL column gives the commit that each
 layout was run on. Commit bb08184 is release 1.1, and of the units routed
-on it only oyx_aug has the same files in the current RTL.
+on it only oyx_aug has the same files in the current RTL. oyx_fbuf was routed
+on its current RTL, with the dead and zero-row flags of its rows.
 
 .. list-table::
    :header-rows: 1
@@ -433,12 +434,12 @@ on it only oyx_aug has the same files in the current RTL.
      - +50.8 / +11.8 ps
      - routed, no DRC, pass
    * - oyx_fbuf
-     - 1d495d9
-     - 8,058
-     - 2,323 um2
-     - 45.7%
-     - +1,104 / +1,644 ps
-     - +40.6 / +41.0 ps
+     - 5274e63
+     - 7,609
+     - 2,307 um2
+     - 44.6%
+     - +950 / +1,594 ps
+     - +60.4 / +51.6 ps
      - routed, no DRC, pass
    * - oyx_eq_rest
      -

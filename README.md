@@ -160,7 +160,7 @@ memory and every completion record with the model.
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 43 rows: 39 killed, 2 proved equivalent by eqy, 2 waived. Rows 46 to 51 and the 13 rows moved by interpolation were run on the current RTL, the other 24 before it | make mutants |
 | Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0 | make synth |
 | oyx_wht standard-cell area against the block's | at most 10% | 16.5% (12,327 of about 74,549 um2, known issue) | SYNTH_UNIT=oyx_wht make synth |
-| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 9 of 12 pass, 8 of them on the release 1.0 RTL. oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
+| Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 9 of 12 pass, 7 of them on the release 1.0 RTL. oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
 
@@ -181,15 +181,16 @@ in parts cut from the product RTL. The constraints, the figures of every
 unit and part and the RTL each was run on are given in
 [doc/physical_design.rst](doc/physical_design.rst).
 
-make pnr does not pass. Nine units are routed and pass: eight on the release
-1.0 RTL, and oyx_aug on the release 1.1 RTL, whose oyx_aug files are
-current. oyx_qrd, oyx_eq and oyx_wht are laid out in parts, and of those only
+make pnr does not pass. Nine units are routed and pass: seven on the release
+1.0 RTL, oyx_aug on the release 1.1 RTL, whose oyx_aug files are current,
+and oyx_fbuf on the current RTL. oyx_qrd, oyx_eq and oyx_wht are laid out in parts, and of those only
 oyx_qrd_rest has been routed, and it fails on two spacing violations at its
 ports:
 
 | Unit | Laid out by make pnr as | Status |
 |---|---|---|
-| oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_filt, oyx_fbuf, oyx_demap, oyx_pack | the unit at product size | routed with no DRC and no negative slack at WC and BC, on the release 1.0 RTL, and not laid out again since |
+| oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_filt, oyx_demap, oyx_pack | the unit at product size | routed with no DRC and no negative slack at WC and BC, on the release 1.0 RTL, and not laid out again since |
+| oyx_fbuf | the unit at product size | routed with no DRC and no negative slack at WC and BC, on the current RTL |
 | oyx_aug | the unit at product size | routed with no DRC and no negative slack at WC and BC |
 | oyx_qrd | two lanes, in parts oyx_qrd_rest and oyx_qrd_lane (lane 0) | oyx_qrd_rest routed on the release 1.1 RTL with every net routed and no negative slack, but two DRC violations; oyx_qrd_lane not laid out; lane 1 is in no part |
 | oyx_eq | one layer per cycle, in parts oyx_eq_rest, oyx_eq_mac_rest, oyx_eq_mul_lo and oyx_eq_mul_hi | not laid out, and oyx_eq_rest now holds the interpolation stage |
@@ -252,9 +253,9 @@ reason.
   The parts now place their ports on two layers a direction at the default
   spacing, and have not been laid out again. The same route at two router
   thread counts, to compare peak memory, has not been run.
-- The eight routed units were laid out on the release 1.0 RTL. Each of
-  them has changed since, by IRC or by the move of its port fields into
-  shared structs, and none has been laid out again.
+- Seven routed units were laid out on the release 1.0 RTL. Each of them has
+  changed since, by IRC, by interpolation or by the move of its port fields
+  into shared structs, and none has been laid out again.
 - make accuracy (d): 3 of 889,509 LLRs whose floating-point LLR is at least
   1 unit are output as zero (256-QAM, 20 to 30 dB SINR, 3 of 44,037 there),
   because the 8 fraction bits of the equalized symbol give about 3 LLR units
