@@ -78,21 +78,22 @@ Synthesis
 ---------
 
 The whole block synthesized flat by ``make synth`` on the current RTL, with
-filter interpolation and the reworked oyx_wht, has 597,119 cells, macros
-included, on 86,068 um2: 75,481 um2 of standard cells and 69 register file
-macros on 10,587 um2. Synthesis took 82 minutes with a peak of 2.6 GB, on a
-machine shared with other jobs. The run before it, on the IRC RTL of release
-1.1 before the last two changes of oyx_wht, had 587,256 standard cells on
-75,574 um2 and 55 macros on 9,159 um2, 84,732 um2 in all, with a worst setup
-slack of +18 ps at WC and no failing endpoint. Between the two, oyx_wht alone
-went from 13,352 to 12,327 um2 (``SYNTH_UNIT=oyx_wht make synth``), so
-interpolation and the read-bound fix of oyx_job add about 1,430 um2 of
-macros (the twelve symbol filter macros and two for the descriptor queue)
-and about 930 um2 of standard cells, about 2,360 um2 or 2.7% of the block.
-The split rests on the unit figure of oyx_wht, because no flat synthesis of
-the block with only one of the two changes was run. On the release 1.0 RTL,
-before IRC and the three-multiplier QR lanes, the same run gave 504,447
-cells on 64,999 um2 and +82 ps.
+filter interpolation and the reworked oyx_wht, has 597,050 standard cells on
+76,489 um2 and 69 register file macros on 10,589 um2, 87,078 um2 in all. Its
+worst setup slack at WC before placement is +12 ps (an equalizer product
+into its accumulator), and no endpoint fails, so the total negative slack is
+0. Synthesis took 82 minutes with a peak of 2.6 GB, on a machine shared with
+other jobs. The run before it, on the IRC RTL of release 1.1 before the last
+two changes of oyx_wht, had 587,256 standard cells on 75,574 um2 and 55
+macros on 9,159 um2, 84,732 um2 in all, with +18 ps. Between the two,
+oyx_wht alone went from 13,352 to 12,327 um2 (``SYNTH_UNIT=oyx_wht make
+synth``), so interpolation and the read-bound fix of oyx_job add about 1,430
+um2 of macros (the twelve symbol filter macros and two for the descriptor
+queue) and about 1,940 um2 of standard cells, about 3,370 um2 or 3.9% of the
+block. The split rests on the unit figure of oyx_wht, because no flat
+synthesis of the block with only one of the two changes was run. On the
+release 1.0 RTL, before IRC and the three-multiplier QR lanes, the same run
+gave 504,447 cells on 64,999 um2 and +82 ps.
 
 Each unit synthesized alone at the product size (``SYNTH_UNIT=<unit> make
 synth``) gives the figures below: standard cells and their area, macros,

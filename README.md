@@ -158,9 +158,9 @@ memory and every completion record with the model.
 | Cover points of the test plan | all | 143 of 143 reachable points hit, 16 listed as unreachable with reasons in dv/coverage_exclusions.txt | make coverage |
 | SymbiYosys proofs and covers | all pass | 16 of 16: 10 unbounded proofs (k-induction), 6 covers at depth 24 to 48 | make formal |
 | Mutants of dv/mutants/table.md (deliberate test faults) | killed, at most 2 waived | 43 rows: 39 killed, 2 proved equivalent by eqy, 2 waived. Rows 46 to 51 and the 13 rows moved by interpolation were run on the current RTL, the other 24 before it | make mutants |
-| Whole block synthesized, worst setup slack at WC before placement | no negative slack | +18 ps, TNS 0, on the release 1.1 RTL; the current RTL was synthesized but its timing report had not finished | make synth |
-| oyx_wht standard-cell area against the block's | at most 10% | 16.3% (12,327 um2, SYNTH_UNIT=oyx_wht make synth, of 75,481 um2, known issue) | make synth |
-| Area that filter interpolation adds, cells and macros | at most 4% of the block | about 2,360 of 86,068 um2 (2.7%), from the block before and after and the oyx_wht figures (doc/physical_design.rst) | make synth |
+| Whole block synthesized, worst setup slack at WC before placement | no negative slack | +12 ps, TNS 0 | make synth |
+| oyx_wht standard-cell area against the block's | at most 10% | 16.1% (12,327 um2, SYNTH_UNIT=oyx_wht make synth, of 76,489 um2, known issue) | make synth |
+| Area that filter interpolation adds, cells and macros | at most 4% of the block | about 3,370 of 87,078 um2 (3.9%), from the block before and after and the oyx_wht figures (doc/physical_design.rst) | make synth |
 | Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 9 of 12 pass, 7 of them on the release 1.0 RTL. oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
 | Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
@@ -203,7 +203,7 @@ Each line names a failing test, a missed target or a missing feature, and its
 reason.
 
 - oyx_wht's standard-cell area is 12,327 um2 (`SYNTH_UNIT=oyx_wht make
-  synth`), 16.3% of the block's 75,481 um2 (make synth), against a target of at most 10%. It was
+  synth`), 16.1% of the block's 76,489 um2 (make synth), against a target of at most 10%. It was
   13,352 um2 before the MAC products were built from Booth rows, the
   accumulators were cut to the bits their clients read, the MAC combine
   stage, the whitening issue buffer and the fold's current-row register were
