@@ -205,7 +205,7 @@ buffer and the write buffer use every bit.
 Netlist checks
 --------------
 
-The synthesized netlist of the whole block runs job_2x2_qpsk_start to a pass
+The synthesized netlist of release 1.1 runs job_2x2_qpsk_start to a pass
 in 2,293 cycles (``make gl-test``), and leaves reset from unknown state with
 every control output known (``make gl-reset``, Icarus, 203 cycles).
 ``make gl-test`` has Yosys replace every cell by the gates of its PDK model
@@ -214,6 +214,7 @@ in a time that grows much faster than their number. On this netlist the
 flattening took 6 minutes with a peak of 8.6 GB, Verilator 12 minutes, the
 C++ at -O0 on 8 cores 2.5 minutes and the test 14 seconds, 21 minutes in
 all.
+Neither check has been run on the netlist of the current RTL.
 
 Reduced sizes and parts
 -----------------------

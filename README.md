@@ -162,8 +162,8 @@ memory and every completion record with the model.
 | oyx_wht standard-cell area against the block's | at most 10% | 16.1% (12,327 um2, SYNTH_UNIT=oyx_wht make synth, of 76,489 um2, known issue) | make synth |
 | Area that filter interpolation adds, cells and macros | at most 4% of the block | about 3,370 of 87,078 um2 (3.9%), from the block before and after and the oyx_wht figures (doc/physical_design.rst) | make synth |
 | Units routed with no DRC and no negative setup or hold slack at WC and BC | all 12 | 9 of 12 pass, 7 of them on the release 1.0 RTL. oyx_qrd, oyx_eq and oyx_wht are not routed (known issue) | make pnr |
-| Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles | make gl-reset |
-| Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles | make gl-test |
+| Netlist leaves reset from unknown state with every control output known | pass | pass, 203 cycles, on the release 1.1 netlist | make gl-reset |
+| Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles, on the release 1.1 netlist | make gl-test |
 
 make accuracy runs 2,000 channels on a fixed seed and 500 more with a 20 dB
 layer power spread. The symbol error is taken over the 2,000, and the LLR and
