@@ -142,10 +142,42 @@ module oyx_wht_mac
   end
 
   // Multiply, three real products per lane
+  logic signed [ProdW-2:0] k1_d[MacLanes];
+  logic signed [ProdW-2:0] k2_d[MacLanes];
+  logic signed [ProdW-2:0] k3_d[MacLanes];
   logic signed [ProdW-2:0] k1_q[MacLanes];
   logic signed [ProdW-2:0] k2_q[MacLanes];
   logic signed [ProdW-2:0] k3_q[MacLanes];
   ctl_t ctl_c_q;
+
+  for (genvar l = 0; l < MacLanes; l++) begin : gen_mul
+    oyx_wht_mul #(
+        .AW(CoefW),
+        .BW(SumW)
+    ) u_k1 (
+        .a_i(c_q[l]),
+        .b_i(ab_q[l]),
+        .p_o(k1_d[l])
+    );
+
+    oyx_wht_mul #(
+        .AW(CoefSumW),
+        .BW(SampleW)
+    ) u_k2 (
+        .a_i(dmc_q[l]),
+        .b_i(a_q[l]),
+        .p_o(k2_d[l])
+    );
+
+    oyx_wht_mul #(
+        .AW(CoefSumW),
+        .BW(SampleW)
+    ) u_k3 (
+        .a_i(cpd_q[l]),
+        .b_i(b_q[l]),
+        .p_o(k3_d[l])
+    );
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -155,43 +187,10 @@ module oyx_wht_mac
     end
   end
 
-  for (genvar l = 0; l < MacLanes; l++) begin : gen_mul
-    logic signed [ProdW-2:0] k1_d;
-    logic signed [ProdW-2:0] k2_d;
-    logic signed [ProdW-2:0] k3_d;
-
-    oyx_wht_mul #(
-        .AW(CoefW),
-        .BW(SumW)
-    ) u_k1 (
-        .a_i(c_q[l]),
-        .b_i(ab_q[l]),
-        .p_o(k1_d)
-    );
-
-    oyx_wht_mul #(
-        .AW(CoefSumW),
-        .BW(SampleW)
-    ) u_k2 (
-        .a_i(dmc_q[l]),
-        .b_i(a_q[l]),
-        .p_o(k2_d)
-    );
-
-    oyx_wht_mul #(
-        .AW(CoefSumW),
-        .BW(SampleW)
-    ) u_k3 (
-        .a_i(cpd_q[l]),
-        .b_i(b_q[l]),
-        .p_o(k3_d)
-    );
-
-    always_ff @(posedge clk_i) begin
-      k1_q[l] <= k1_d;
-      k2_q[l] <= k2_d;
-      k3_q[l] <= k3_d;
-    end
+  always_ff @(posedge clk_i) begin
+    k1_q <= k1_d;
+    k2_q <= k2_d;
+    k3_q <= k3_d;
   end
 
   // Accumulate per client and lane. The real and imaginary parts of the complex
