@@ -67,8 +67,8 @@ endif
 
 # oyx_wht keeps its product size. oyx_wht_rest holds the fold and the W store,
 # the factor is cut at its operation sequencer, and the MAC array like that of
-# oyx_eq, at its operand registers and complex products (term_q), two lanes of
-# products in each half.
+# oyx_eq, at its operand registers and its three real products per lane (k1_q,
+# k2_q, k3_q, 42 bits a lane), two lanes of products in each half.
 ifeq ($(OYX_UNIT),oyx_wht_rest)
 OYX_TOP = oyx_wht
 export OYX_CUT = oyx_wht_stage oyx_wht_factor oyx_wht_mac
@@ -79,27 +79,28 @@ export OYX_CUT = oyx_wht_factor_seq
 endif
 ifneq ($(filter oyx_wht_mac_rest oyx_wht_mul_lo oyx_wht_mul_hi,$(OYX_UNIT)),)
 OYX_TOP = oyx_wht_mac
-export OYX_CUT_REGS = a_q b_q ab_q c_q dmc_q cpd_q term_q
+export OYX_CUT_REGS = a_q b_q ab_q c_q dmc_q cpd_q k1_q k2_q k3_q
 endif
 ifeq ($(OYX_UNIT),oyx_wht_mac_rest)
 export OYX_KEEP = req_ready_o w_re_o w_raddr_o rsp_valid_o rsp_o a_q b_q ab_q c_q dmc_q cpd_q
 endif
 ifeq ($(OYX_UNIT),oyx_wht_mul_lo)
-export OYX_KEEP = term_q[231:0]
+export OYX_KEEP = k1_q[83:0] k2_q[83:0] k3_q[83:0]
 endif
 ifeq ($(OYX_UNIT),oyx_wht_mul_hi)
-export OYX_KEEP = term_q[463:232]
+export OYX_KEEP = k1_q[167:84] k2_q[167:84] k3_q[167:84]
 endif
 endif
 
-# Place the ports of a part on two layers in each direction, because a part
-# has thousands of ports, more than one layer holds on the die edge. Ports one
-# track apart on one layer fit, but left clk_i too close to its neighbours
-# for the router's spacing rules.
+# Place the ports of a part, and of a unit that takes the job contexts, on two
+# layers in each direction, because they have thousands of ports, more than
+# one layer holds on the die edge. Ports one track apart on one layer fit, but
+# left clk_i too close to its neighbours for the router's spacing rules.
 OYX_PARTS = oyx_qrd_rest oyx_qrd_lane oyx_eq_rest oyx_eq_mac_rest oyx_eq_mul_lo oyx_eq_mul_hi \
   oyx_wht_rest oyx_wht_stage oyx_wht_factor_rest oyx_wht_factor_seq oyx_wht_mac_rest \
   oyx_wht_mul_lo oyx_wht_mul_hi
-ifneq ($(filter $(OYX_PARTS),$(OYX_UNIT)),)
+OYX_WIDE_UNITS = oyx_regs oyx_job oyx_dma oyx_rsqrt oyx_filt oyx_demap oyx_pack
+ifneq ($(filter $(OYX_PARTS) $(OYX_WIDE_UNITS),$(OYX_UNIT)),)
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
