@@ -180,11 +180,40 @@ oyx_demap and oyx_pack were synthesized before their AXI channels, slot
 counters and item fields were moved into shared structs and a shared
 module, and were not synthesized again. The figures of oyx_job, oyx_dma,
 oyx_aug, oyx_qrd and oyx_filt are from before IRC carried the W slot through
-them. oyx_regs was synthesized with the 20-word descriptor queue, and the
-whole-block figures are from before it and before the interpolation stage of
-oyx_eq, which adds about 2,800 um2 to oyx_eq (3.3% of the block). The stage
-synthesized alone (SYNTH_UNIT=oyx_eq_interp) comes to 3,156 um2 with its
-macros.
+them. oyx_regs was synthesized with the 20-word descriptor queue. The
+interpolation stage adds about 2,800 um2 to oyx_eq (3.3% of the release 1.1
+block), and the stage synthesized alone (``SYNTH_UNIT=oyx_eq_interp make
+synth``) comes to 3,156 um2 with its macros.
+
+Area of the whitening unit
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The standard-cell area of oyx_wht has a target of at most 10% of the
+block's. On the current RTL it is 12,327 um2, 16.1% of the block's 76,489
+um2, so the target is missed. The unit was 13,352 um2 before the following
+changes, each of which is in the current RTL:
+
+* The MAC products are built from Booth rows.
+* The accumulators are cut to the bits that their clients read.
+* The MAC combine stage, the whitening issue buffer and the fold's
+  current-row register are removed.
+* The magnitudes no longer form negations, and the rounding shifters are cut
+  to the range of their shifts.
+
+Most of what remains is the four-lane MAC array (twelve real multipliers, an
+accumulator set per client and the pipeline registers), the L store of the
+factor, the wide sums and roundings of the factor, and the fold and staging
+registers. The L store is 1,344 flops with four read ports.
+
+A narrower MAC array does not fit the slot. Two lanes need 608 MAC cycles per
+8 x 8 PRB before the factor, against the 585 cycles that the equalizer spends
+on the PRB (microarchitecture document, section Whitening unit). The
+L store stays in flops, because a column of L products writes up to four
+entries in one cycle and a sum over k reads four entries of two rows in one
+issue. Register files with one write and one read port would then need a bank
+per row and a copy per read port, which takes more macro area than the flops
+they replace. Meeting 10% needs another factor schedule or narrower whitening
+arithmetic, and this release has neither.
 
 Memories
 --------
@@ -265,7 +294,8 @@ macros. ``syn/synth_report.tcl`` run on that synthesis finds every part
 meeting the clock at WC before placement, with a worst setup slack of
 +472 ps in each half of the multipliers. These parts were synthesized on
 commit 9c0d88d, which is the release 1.0 RTL with the three-multiplier QR
-lanes, before IRC.
+lanes, before IRC. oyx_eq_rest now also holds the filter interpolation stage,
+which its cell count above does not include.
 
 Parts of the whitening unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -554,27 +584,33 @@ on its current RTL, with the dead and zero-row flags of its rows.
      -
      - not laid out
 
-Commit ab6a1f9 is the last RTL change of release 1.0. oyx_rsqrt and oyx_fbuf
-were routed on earlier commits of the release candidate, whose sources of
-these two units are the same as in release 1.0, apart from a comment in the
-seed table of oyx_rsqrt.
-oyx_rsqrt, oyx_fbuf, oyx_job, oyx_pack and oyx_filt were routed with the SDC
-before commit 1af3c64, which did not yet add the 100 ps to the minimum delay
-of unit inputs. A layout that meets hold under the earlier SDC also meets it
-under the current one, because only those minimum delays changed. oyx_demap
-was routed with the current SDC, and its route step took 108 minutes with a
+Commit ab6a1f9 is the last RTL change of release 1.0. oyx_rsqrt was routed
+on commit 949946a of the release candidate, whose oyx_rsqrt sources differ
+from those of release 1.0 only by a comment in the seed table. That layout is
+not of the current RTL, because IRC raised RsqClients in oyx_pkg from 3 to 4,
+which adds a request port set and an arbiter input for oyx_wht. oyx_rsqrt,
+oyx_job, oyx_pack and oyx_filt were routed with the SDC before commit
+1af3c64, which did not yet add the 100 ps to the minimum delay of unit
+inputs. A layout that meets hold under the earlier SDC also meets it under
+the current one, because only those minimum delays changed. oyx_demap was
+routed with the current SDC, and its route step took 108 minutes with a
 peak of 11.6 GB, with 4 router threads (``PNR_CORES=4``).
 
 Since release 1.0, IRC added the W slot to oyx_job, oyx_dma and oyx_filt,
-record word 6 to oyx_regs, a fourth client to oyx_rsqrt and the W slot
+record word 6 to oyx_regs, the fourth client to oyx_rsqrt and the W slot
 fields to the filter row that oyx_fbuf takes. oyx_dma took the shared AXI
 structs and slot counters, and oyx_demap and oyx_pack the shared item
-header. None of these units was laid out again.
+header. oyx_fbuf has since been routed again on the current RTL, with the
+current SDC. None of the other units was laid out again.
 
 oyx_aug was routed on the release 1.1 RTL, whose oyx_aug files are those of
-the current RTL. Its route step took 131 minutes with a peak of 12.2 GB, with
-3 router threads (``PNR_CORES=3``), on a machine shared with other jobs. The parts of oyx_qrd, oyx_eq and oyx_wht
-have been synthesized, and lane 1 of oyx_qrd at two lanes is in no part.
+the current RTL. Its job context input (job_ctx_t, from oyx_pkg) has since
+gained the INTERP bit and the 14 interpolation weights of each slot. oyx_aug
+does not read them, so the current RTL adds unused inputs to that layout and
+no logic. Its route step took 131 minutes with a peak of 12.2 GB, with 3
+router threads (``PNR_CORES=3``), on a machine shared with other jobs. The
+parts of oyx_qrd, oyx_eq and oyx_wht have been synthesized, and lane 1 of
+oyx_qrd at two lanes is in no part.
 
 oyx_qrd_rest is the first part laid out. It has 4,101 ports, mostly the job
 contexts of the four slots, which is more than one layer of the die edge
@@ -587,4 +623,6 @@ spacing instead, which gives 5,716 places (checked on the placement of this
 run), and the part has not been laid out again with it. Its route step took
 88 minutes with a peak of 5.3 GB, with 2 router threads (``PNR_CORES=2``), on
 a machine shared with other jobs. The same route at a second thread count,
-to compare peak memory, has not been run.
+to compare peak memory, has not been run. oyx_qrd also takes job_ctx_t, so
+the part on the current RTL has the INTERP fields as further unused input
+ports.
