@@ -195,6 +195,11 @@ estimate of a layer at -20 dB SINR spreads over about 10 times the
 constellation. A narrower range saturates such layers and their error
 dominates the mean symbol error.
 
+The 8 fraction bits of x give about 3 LLR units per LSB for 256-QAM at 20 to
+30 dB SINR, so an LLR whose floating-point value is just above 1 unit can be
+output as zero. make accuracy (d) counts such LLRs. It finds 3 of 889,509
+(3 of the 44,037 at 256-QAM and 20 to 30 dB SINR) and fails above 3.
+
 Filter interpolation
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -321,7 +326,15 @@ An exactly rank-one R (one interferer and no noise) can reach the diagonal
 rule from M = 3. After its first pivot every pivot is floored, and the
 rounding residue of the entries below a floored pivot is scaled by 1/sqrt(Fl),
 so a later pivot can fall below -Fl. Such a PRB is whitened by its diagonal
-and counted in IRC_DIAG_COUNT, like any indefinite R.
+and counted in IRC_DIAG_COUNT, like any indefinite R. Its results are
+defined and bit-exact with the model.
+
+A covariance with one negative diagonal entry is also whitened by its
+diagonal, with that entry raised to Fl. The antenna is then weighted about
+30 dB above the others, and their rows of the whitened channel keep only 3 or
+4 bits. The 4 x 2 case of make corners gives an equalized symbol error of
+-32.6 dB against floating point run on the same rule, and make corners fails
+if it gets 0.5 dB worse.
 
 L and Wx are the Cholesky factor and its inverse in units of 2^(-e) and
 2^(e-34) of the IQ scale. For a positive semi-definite R, abs(L[i][j]) is at

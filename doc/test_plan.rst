@@ -26,8 +26,8 @@ Running the plan
    * - Command
      - What it runs
    * - ``make lint``
-     - Verilator -Wall and slang on ``rtl/oyx_sim.f``, and the Verible
-       format check
+     - Verilator -Wall and slang on ``rtl/oyx_sim.f`` (slang also with
+       SYNTHESIS defined), and the Verible format check
    * - ``make elab``
      - Yosys reads the whole design and fails on a latch, a combinational
        loop, a conflicting driver or an undriven wire
@@ -106,7 +106,15 @@ The plan has 159 cover points: 112 cover properties and 47 covergroup bins
 the 16 of them that no legal input can reach, each with the reasoning from
 the arithmetic. These are reported but not required, so the target needs the
 other 143 to be hit. It fails if an unreachable point is hit, because its
-reason would then be wrong.
+reason would then be wrong. The 16 reasons rest on bounds worked out from the
+specified arithmetic, and none on a proof. One of them
+(``filt_sinr_clamp_low``) rests on ``sat_scaling_limits``, which checks every
+RECIP input from 2^23 to 2^24 on the model.
+
+Coverage is measured on the top-level tests only. The unit testbenches and
+the runs at the reduced layout sizes are not counted, so the one-layer
+settings of oyx_eq and oyx_demap are among the 12 branch points that are not
+hit.
 
 The last run of ``make coverage`` ran every line of ``dv/tb/tests.txt``, the
 runs listed in ``dv/known_issues.txt`` among them, and measured the results
@@ -149,9 +157,11 @@ Use cases
    * - 2. Equalized symbols within -40 dB of double-precision MMSE, LLR signs
        on 99.9% of bits
      - ``make accuracy``, on 2,000 Rayleigh and correlated channels of seed
-       2024 at 0 to 30 dB, plus 500 with a 20 dB layer power spread. It also
-       counts the LLRs output as zero whose float LLR is 1 unit or more, and
-       fails on more than the 3 listed in ``dv/known_issues.txt``. The
+       2024 at 0 to 30 dB, plus 500 with a 20 dB layer power spread. The
+       symbol error is taken over the 2,000, and the LLR and SINR figures
+       over all 2,500. It also counts the LLRs output as zero whose float
+       LLR is 1 unit or more, and fails on more than the 3 listed in
+       ``dv/known_issues.txt``. The
        constellations and bit order come from py3gpp nrSymbolModulate, and
        py3gpp nrSymbolDemodulate checks the signs of the float demapper for
        QPSK and 16QAM. Every top-level job is bit-exact against the model.
@@ -262,7 +272,8 @@ written its bytes. The end of every test logs the bursts given to jobs, the
 shared ones and, for every killed job, the PRBs that its streams had reached
 at the kill and the reads that followed it. The model stand-in plants a
 double write (``double_write`` in ``dv/tb/selftest.txt``) that the check
-must report.
+must report. The stand-in runs one job at a time, so it cannot run the meet
+and kill tests.
 
 Corner cases
 ------------
@@ -1025,7 +1036,10 @@ assertions on checks them at full size.
    * - ``regs_queue.sby`` cover
      - cover, depth 48
      - Entries in all three places, a refused push, a completed soft reset,
-       a write of DESC19 and a push that waits for the whole copy
+       a write of DESC19 and a push that waits for the whole copy. A full
+       16-entry reservation is beyond this depth, because each push is copied
+       over 10 cycles, and simulation reaches it instead (``reg_overflow``,
+       ``limits_flush_soft_reset``)
    * - ``job_banks.sby`` prove
      - k-induction, k = 1
      - Bank ownership, legal bank moves and the order of pairs handed from
@@ -1104,7 +1118,11 @@ limit of ten times their normal length so that a mutant that hangs is
 stopped by the watchdog. A row whose waiver begins with "equivalent" passes
 only when eqy proves the mutated module equal to the original (rows 21 and
 49). Any other waiver accepts a survivor, and the target fails if more than
-2 rows carry one (rows 11 and 44 do).
+2 rows carry one (rows 11 and 44 do). No row is left in the IRC lines of
+oyx_job, because the row drawn there went when its line was rewritten. Row
+44 (the factor of oyx_wht) is equivalent in every reachable state, but the
+eqy run of ``make mutants`` cannot prove it for a module with free inputs,
+so it carries a waiver with its reason.
 
 On the interpolation RTL, only rows 46 to 51 and the 13 rows whose lines
 moved were run, with ``scripts/mutants.py run --parallel 2`` and their ids.
@@ -1121,6 +1139,13 @@ The cover points of the section Saturations and clamps take their place. The
 intermediate clamp of ``oyx_eq_mac`` (the scaled sum held to 18 bits before
 the final rounding) has no cover point of its own, because it engages only
 together with ``eq_symbol_sat_high`` or ``eq_symbol_sat_low``.
+
+ABORT and SOFT_RESET inside a W burst are tested on one job shape only, 2x2
+256-QAM with 5- and 7-beat bursts (``kill_in_write_burst_abort`` and
+``kill_in_write_burst_soft_reset``, four seeds each).
+
+No test compares the output of a job with that of an earlier release. MMSE
+jobs and jobs without INTERP are checked against the current model only.
 
 The budget of 170 cycles per pair for filter formation alone is not
 measured. Only the whole pair (in ``dv/unit/qrd``) and the slot (in
