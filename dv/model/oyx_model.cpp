@@ -925,7 +925,7 @@ Mat read_cov(MemIf& mem, uint32_t addr, int m) {
 
 }  // namespace
 
-Record run_job(const uint32_t* desc, MemIf& mem) { return run_job(desc, kDescWordsBase, mem); }
+Record run_job(const uint32_t* desc, MemIf& mem) { return run_job(desc, kDescWords, mem); }
 
 Record run_job(const uint32_t* desc, int words, MemIf& mem, JobTrace* trace) {
   const Desc d = decode_desc(desc, words);

@@ -206,8 +206,8 @@ struct JobTrace {
 };
 
 // A descriptor of fewer than kDescWords words reads zero in the missing words
-Desc decode_desc(const uint32_t* desc, int words = kDescWordsBase);
-bool check_desc(const uint32_t* desc, int words = kDescWordsBase);
+Desc decode_desc(const uint32_t* desc, int words = kDescWords);
+bool check_desc(const uint32_t* desc, int words = kDescWords);
 int iq_pitch(int m);
 Record run_job(const uint32_t* desc, MemIf& mem);
 Record run_job(const uint32_t* desc, int words, MemIf& mem, JobTrace* trace = nullptr);

@@ -874,7 +874,7 @@ struct TestMem : oyx::MemIf {
 
 void test_jobs() {
   std::printf("descriptors and jobs\n");
-  uint32_t desc[16] = {};
+  uint32_t desc[oyx::kDescWords] = {};
   desc[0] = 0x1234u;
   desc[1] = 2u | (2u << 4) | (4u << 8) | (3u << 12) | (1u << 16) | (1u << 20);
   desc[2] = 5u | (2u << 16);
@@ -939,8 +939,8 @@ void test_jobs() {
   };
   int missed = 0;
   for (const Breaker& breaker : breakers) {
-    uint32_t bad[16];
-    std::copy(desc, desc + 16, bad);
+    uint32_t bad[oyx::kDescWords];
+    std::copy(desc, desc + oyx::kDescWords, bad);
     bad[breaker.word] = (bad[breaker.word] & ~breaker.mask) | breaker.value;
     TestMem untouched;
     const oyx::Record bad_rec = oyx::run_job(bad, untouched);
@@ -955,8 +955,8 @@ void test_jobs() {
   check(missed == 0, "descriptor rules not enforced", missed, 0);
 
   // One occasion needs SPLIT = 0
-  uint32_t one_occ[16];
-  std::copy(desc, desc + 16, one_occ);
+  uint32_t one_occ[oyx::kDescWords];
+  std::copy(desc, desc + oyx::kDescWords, one_occ);
   one_occ[1] &= ~((1u << 16) | (0xFu << 20));
   const bool accepted = oyx::check_desc(one_occ);
   one_occ[1] |= 1u << 20;
@@ -984,11 +984,11 @@ void test_layout() {
   const int s = 3;
   const int split = 2;
   const uint32_t prb_start = 10;
-  uint32_t desc[16] = {0x55AAu,
-                       m | (n << 4) | (qm << 8) | (s << 12) | (1u << 16) | (split << 20),
-                       prb_start | (2u << 16),
-                       0x100000u, 0x60u, 0x20u, 0x200000u, 0x8u, 0x300000u, 0x4000u, 0x200u,
-                       0x400000u, 0x2000u, 0x100u, 0x500000u, 0x40u};
+  uint32_t desc[oyx::kDescWords] = {0x55AAu,
+                                    m | (n << 4) | (qm << 8) | (s << 12) | (1u << 16) | (split << 20),
+                                    prb_start | (2u << 16),
+                                    0x100000u, 0x60u, 0x20u, 0x200000u, 0x8u, 0x300000u, 0x4000u, 0x200u,
+                                    0x400000u, 0x2000u, 0x100u, 0x500000u, 0x40u};
   TestMem mem;
   const oyx::Record rec = oyx::run_job(desc, mem);
 
@@ -1053,11 +1053,11 @@ void test_irc_job() {
   const uint32_t prb_start = 20;
   const uint32_t cov_base = 0x200000u;
   const uint32_t cov_stride = 0x140u;
-  uint32_t desc[16] = {0x0C0Cu,
-                       m | (n << 4) | (qm << 8) | (s << 12) | (1u << 16) | (1u << 17) | (1u << 20),
-                       prb_start | (4u << 16),
-                       0x100000u, 0x40u, 0x20u, cov_base, cov_stride, 0x300000u, 0x4000u, 0x200u,
-                       0x400000u, 0x2000u, 0x100u, 0x500000u, 0x40u};
+  uint32_t desc[oyx::kDescWords] = {0x0C0Cu,
+                                    m | (n << 4) | (qm << 8) | (s << 12) | (1u << 16) | (1u << 17) | (1u << 20),
+                                    prb_start | (4u << 16),
+                                    0x100000u, 0x40u, 0x20u, cov_base, cov_stride, 0x300000u, 0x4000u, 0x200u,
+                                    0x400000u, 0x2000u, 0x100u, 0x500000u, 0x40u};
   check(oyx::check_desc(desc), "IRC descriptor with aligned covariance accepted", 1, 1);
 
   // Covariances: interference plus noise, rank one, indefinite and zero
@@ -1147,8 +1147,8 @@ void test_irc_job() {
   int misaligned_accepted = 0;
   const uint32_t bad_values[][2] = {{6, cov_base + 4}, {6, cov_base + 16}, {7, cov_stride + 4}, {7, 0x124u}};
   for (const auto& bad : bad_values) {
-    uint32_t irc[16];
-    std::copy(desc, desc + 16, irc);
+    uint32_t irc[oyx::kDescWords];
+    std::copy(desc, desc + oyx::kDescWords, irc);
     irc[bad[0]] = bad[1];
     TestMem untouched;
     const oyx::Record bad_rec = oyx::run_job(irc, untouched);
@@ -1159,8 +1159,8 @@ void test_irc_job() {
   check(misaligned_accepted == 0, "covariance alignment enforced with IRC only", misaligned_accepted, 0);
 
   // MMSE records keep word 6 at zero
-  uint32_t mmse[16];
-  std::copy(desc, desc + 16, mmse);
+  uint32_t mmse[oyx::kDescWords];
+  std::copy(desc, desc + oyx::kDescWords, mmse);
   mmse[1] &= ~(1u << 17);
   TestMem plain;
   const oyx::Record mmse_rec = oyx::run_job(mmse, plain);
@@ -1878,7 +1878,7 @@ void test_interp_desc() {
     interp_noise(short_mem.data, irc != 0);
     const oyx::Record zero_rec = oyx::run_job(zero, oyx::kDescWords, zero_mem);
     const oyx::Record plain_rec = oyx::run_job(plain, oyx::kDescWords, plain_mem);
-    const oyx::Record short_rec = oyx::run_job(plain, short_mem);
+    const oyx::Record short_rec = oyx::run_job(plain, oyx::kDescWordsBase, short_mem);
     differ += (same_record(zero_rec, plain_rec) && same_memory(zero_mem, plain_mem)) ? 0 : 1;
     differ += (same_record(zero_rec, short_rec) && same_memory(zero_mem, short_mem)) ? 0 : 1;
 
@@ -1889,10 +1889,9 @@ void test_interp_desc() {
     TestMem cut_mem;
     interp_noise(long_mem.data, irc != 0);
     interp_noise(cut_mem.data, irc != 0);
-    differ += (same_record(oyx::run_job(zero, oyx::kDescWords, long_mem), oyx::run_job(zero, cut_mem)) &&
-               same_memory(long_mem, cut_mem))
-                  ? 0
-                  : 1;
+    const oyx::Record long_rec = oyx::run_job(zero, oyx::kDescWords, long_mem);
+    const oyx::Record cut_rec = oyx::run_job(zero, oyx::kDescWordsBase, cut_mem);
+    differ += (same_record(long_rec, cut_rec) && same_memory(long_mem, cut_mem)) ? 0 : 1;
   }
   check(differ == 0, "jobs changed by unused weight words or by the word count", differ, 0);
 }
