@@ -584,10 +584,20 @@ corner job.
    * - ``kill_reads_mix``
      - The recovery mix without INTERP on three seeds whose killed job has one
        or two data symbols, like those of ``kill_reads_interp_mix``
+   * - ``kill_reads_sweep``
+     - MMSE and IRC jobs with one occasion and INTERP jobs with two, of 5
+       to 9 PRBs and S = 1 (1x1, 2x1 and 4x1) or S = 2 (8x2 and 2x2), so that
+       each PRB is one or two IQ commands. A probe run finds each job's first read and last IQ
+       read, and one run for every cycle between them writes ABORT on that
+       cycle, then one run for every tenth cycle writes SOFT_RESET. The reads
+       of every killed job must stay within the bound of the interface
+       specification, and the job after it must be bit-exact
 
 Like the IRC kill tests, the error and kill tests of this section and
 ``interp_killed_pair_*`` need several jobs started at once, so they fail on
-the model stand-in.
+the model stand-in. ``kill_reads_sweep`` runs one job at a time but fails on
+the stand-in too, because the stand-in lowers ARVALID on a kill while an AR
+request waits for ARREADY.
 
 Filter interpolation against floating point
 -------------------------------------------

@@ -928,4 +928,146 @@ TB_TEST(kill_reads_interp_mix, 20000000) {
 
 TB_TEST(kill_reads_mix, 20000000) { random_recovery(env, 0.0); }
 
+// ABORT and SOFT_RESET on every cycle of the reads of jobs with one or two IQ commands a PRB
+
+namespace {
+
+enum class SweepKind { kMmse, kIrc, kInterp };
+
+struct SweepShape {
+  SweepKind kind;
+  int m;
+  int n;
+  int s;
+  int prb_count;
+};
+
+struct SweepProbe {
+  uint64_t pushed = 0;
+  uint64_t first_read = 0;
+  uint64_t last_iq_read = 0;
+  std::string job;
+};
+
+const char* sweep_kind_name(SweepKind kind) {
+  switch (kind) {
+    case SweepKind::kIrc:
+      return "IRC";
+    case SweepKind::kInterp:
+      return "INTERP";
+    default:
+      return "MMSE";
+  }
+}
+
+// MMSE and IRC jobs take one occasion, INTERP jobs the two it needs
+JobSpec sweep_job(Env& env, const SweepShape& shape, int prb_start, int prb_count) {
+  JobSpec spec = job_shape(shape.m, shape.n, random_qm(env), shape.s, prb_start, prb_count);
+  if (shape.kind == SweepKind::kIrc) {
+    random_irc(spec, env.rng);
+  } else if (shape.kind == SweepKind::kInterp) {
+    make_interp(env, spec, random_kind(env));
+  }
+  spec.snr_db = static_cast<double>(env.rng.range(10, 30));
+  return spec;
+}
+
+// A kill_at below zero runs the probe, in which the job completes
+std::function<void(Env&)> sweep_scenario(const SweepShape& shape, int64_t kill_at,
+                                         uint32_t command, SweepProbe& out) {
+  return [shape, kill_at, command, &out](Env& run) {
+    // Push the job alone
+    run.write(kRegCtrl, kCtrlEnable);
+    const int start = random_start(run, shape.prb_count);
+    const int job = add_placed(run, sweep_job(run, shape, start, shape.prb_count));
+    run.push(job);
+
+    // Note the read cycles of the probe, or kill the job on cycle kill_at
+    if (kill_at < 0) {
+      out.pushed = run.cycle();
+      run.wait_all(kTimeout, "job of the probe");
+      out.first_read = UINT64_MAX;
+      for (const JobRead& read : run.jobs[job].reads) {
+        out.first_read = std::min(out.first_read, read.cycle);
+        if (read.id == kArIdIq) {
+          out.last_iq_read = std::max(out.last_iq_read, read.cycle);
+        }
+      }
+      out.job = run.jobs[job].spec.describe();
+    } else {
+      const bool soft = (command & kCtrlSoftReset) != 0;
+      run.expect_killed(job, soft ? oyx::kStatusSoftReset : oyx::kStatusAborted);
+      write_at(run, static_cast<uint64_t>(kill_at), kRegCtrl, kCtrlEnable | command);
+      run.wait_all(kTimeout, "killed job");
+      if (soft) {
+        wait_soft_reset_done(run);
+      }
+    }
+
+    // The next job must be bit-exact
+    const int next_start = (start + shape.prb_count + 7) % (kNumPrb - 2);
+    run_job_list(run, {sweep_job(run, shape, next_start, 1)}, "job after the kill");
+  };
+}
+
+// Kill the job on every step-th cycle from its first read, or the first cycle a
+// CTRL write can reach after the push, to its last IQ read
+int sweep_kills(Env& env, const SweepShape& shape, const SweepProbe& probe, uint32_t command,
+                uint64_t step) {
+  const char* name = (command & kCtrlSoftReset) != 0 ? "SOFT_RESET" : "ABORT";
+  int failed = 0;
+  int runs = 0;
+  const uint64_t first = std::max(probe.first_read, probe.pushed + 2);
+  for (uint64_t at = first; at <= probe.last_iq_read; at += step) {
+    SweepProbe unused;
+    const std::string label = fmt("%s %s at cycle %llu, %llu cycles after the first read of %s",
+                                  sweep_kind_name(shape.kind), name,
+                                  static_cast<unsigned long long>(at),
+                                  static_cast<unsigned long long>(at - probe.first_read),
+                                  probe.job.c_str());
+    if (!replay(env, label, sweep_scenario(shape, static_cast<int64_t>(at), command, unused))) {
+      ++failed;
+    }
+    ++runs;
+  }
+  env.log.info(fmt("%s sweep of %s %s: %d runs, %d failed", name, sweep_kind_name(shape.kind),
+                   probe.job.c_str(), runs, failed));
+  return failed;
+}
+
+}  // namespace
+
+TB_TEST(kill_reads_sweep, 2000000) {
+  const std::vector<SweepShape> shapes = {
+      {SweepKind::kMmse, 1, 1, 1, 8},   {SweepKind::kMmse, 8, 2, 2, 8},
+      {SweepKind::kIrc, 2, 1, 1, 7},    {SweepKind::kIrc, 2, 2, 2, 9},
+      {SweepKind::kInterp, 4, 1, 1, 8}, {SweepKind::kInterp, 2, 2, 2, 5},
+  };
+  int failed = 0;
+  for (const SweepShape& shape : shapes) {
+    // Find the read cycles in a probe run, which every kill run repeats up to its kill
+    SweepProbe probe;
+    const std::string what = fmt("%s %dx%d S = %d, %d PRBs", sweep_kind_name(shape.kind), shape.m,
+                                 shape.n, shape.s, shape.prb_count);
+    if (!replay(env, fmt("probe of %s", what.c_str()), sweep_scenario(shape, -1, 0, probe))) {
+      ++failed;
+      continue;
+    }
+    if (probe.first_read == UINT64_MAX || probe.last_iq_read < probe.first_read) {
+      env.log.error(fmt("the probe of %s saw no IQ read", what.c_str()));
+      ++failed;
+      continue;
+    }
+    env.log.info(fmt("%s: first read at cycle %llu, last IQ read at cycle %llu", probe.job.c_str(),
+                     static_cast<unsigned long long>(probe.first_read),
+                     static_cast<unsigned long long>(probe.last_iq_read)));
+
+    // Kill on every cycle, and soft reset on every tenth. The finish of each run
+    // checks the reads of the killed job against the bound of the specification.
+    failed += sweep_kills(env, shape, probe, kCtrlAbort, 1);
+    failed += sweep_kills(env, shape, probe, kCtrlSoftReset, 10);
+  }
+  env.log.info(fmt("kill sweep: %d runs failed", failed));
+}
+
 }  // namespace tb
