@@ -7,11 +7,11 @@ flow configuration (``syn/config.mk``) and one SDC (``syn/constraint.sdc``)
 serve the whole block and every unit or part that is laid out alone.
 ``make synth`` synthesizes the whole block flat at the product size and
 times it at the slow corner (WC) before placement. ``make pnr`` lays the
-block out unit by unit, because routing takes about 10 GB for 30,000 cells
-here and a machine has 24 GB. The QR engine and the equalizer are laid out
-at reduced sizes, and a unit that stays above the 40,000 cells that
-``make pnr`` accepts is laid out in parts. The top level that joins the
-units is not laid out.
+block out unit by unit, because routing takes about 5 GB for 15,000 cells
+and 10 to 12 GB for 30,000 to 40,000 cells here, and a machine has 24 GB.
+The QR engine and the equalizer are laid out at reduced sizes, and a unit
+that stays above the 40,000 cells that ``make pnr`` accepts is laid out in
+parts. The top level that joins the units is not laid out.
 
 Running the flow
 ----------------
@@ -37,8 +37,8 @@ its peak memory and run time.
        ``syn/pnr.sh`` one after the other, then prints the table of results
    * - ``PNR_UNITS="oyx_eq_rest oyx_demap" make pnr``
      - The same for the listed units or parts only
-   * - ``PNR_CORES=4 make pnr``
-     - Runs the flow steps with 4 threads instead of 3
+   * - ``PNR_CORES=6 make pnr``
+     - Runs the flow steps with 6 threads instead of 2
    * - ``make pnr-table``
      - Prints the table of results from the reports in ``build/pnr``, and
        fails on a unit or part without a report or with a failed check
@@ -51,6 +51,50 @@ have every net routed, no router violation and no negative setup or hold
 slack at WC and at the fast corner (BC). Hold is repaired to a margin of
 20 ps, because detailed routing moves the slack of the shortest paths by a
 few picoseconds after the last repair.
+
+Router threads and memory
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Detailed routing takes most of the time and memory of a layout, and its
+memory grows with the router threads. To compare, the clock tree result of
+oyx_wht_factor_seq (12,962 cells at synthesis) was copied and its route step run twice
+from it, side by side, with 2 and with 6 threads. The machine has 8 cores
+and 24 GB and ran four other layouts at the same time, so the run times
+below say little about threads, and only the memory is compared. The table
+gives the memory that the detailed router reported at the same points of
+its first pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Point in the first pass
+     - 2 threads
+     - 6 threads
+   * - 20% done
+     - 2,788 MB
+     - 3,596 MB
+   * - 30%
+     - 3,145 MB
+     - 3,824 MB
+   * - 40%
+     - 3,329 MB
+     - 4,091 MB
+   * - 50%
+     - 3,446 MB
+     - 4,146 MB
+   * - Whole route step, peak
+     - 4.5 GB in 144 min
+     - killed at 4.4 GB
+
+The run with 6 threads was killed by the kernel when the machine ran out of
+memory, at 50% of the first pass, so it has no complete figure. At the same
+points it used 0.7 to 0.8 GB more than the run with 2 threads. With 2
+threads, every unit and part routed here peaked between 4.5 and 5.5 GB for
+13,000 to 18,000 cells, so two parts of about 20,000 cells fit side by side
+in 24 GB with room for a third. ``make pnr`` therefore uses 2 threads
+(``PNR_CORES=2``). Five routes of 2 threads side by side needed swap space
+on this machine.
 
 Constraints
 -----------
@@ -256,8 +300,8 @@ its product size. ``make synth`` keeps the product size unless you give
 ``VERILOG_TOP_PARAMS``.
 
 oyx_qrd at two lanes (58,351 cells with the earlier four-multiplier lanes),
-oyx_eq at one layer per cycle (66,296 cells) and oyx_wht (106,647 standard
-cells in ``make synth``) are still above the 40,000-cell limit, so they are
+oyx_eq at one layer per cycle (66,296 cells) and oyx_wht (102,177 standard
+cells in ``SYNTH_UNIT=oyx_wht make synth``) are still above the 40,000-cell limit, so they are
 laid out in parts. You select a part like a unit
 (``PNR_UNITS=oyx_eq_mul_lo make pnr``), ``syn/config.mk`` gives its
 parameters, and ``syn/cut.tcl`` cuts it out of its unit after elaboration,
@@ -307,97 +351,88 @@ their own modules alone. The factor is cut at its sequencer, which holds the
 L store, so oyx_wht_factor_rest keeps the factor control, the covariance
 reads and the exact sums with their roundings. The MAC array is cut like
 that of oyx_eq, at its operand registers (a_q, b_q, ab_q, c_q, dmc_q, cpd_q)
-and at its complex products (term_q), and each half of the multipliers forms
-the products of two lanes.
+and at its three real products per lane (k1_q, k2_q, k3_q), and each half of
+the multipliers forms the products of two lanes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 34 12 20 14
+   :widths: 20 40 12 10 18
 
    * - Part
      - Contents
      - Cells at synthesis
+     - Ports
      - Macros
-     - Worst setup slack at WC
    * - oyx_wht_rest
      - oyx_wht without the staging, factor and MAC array: the fold with its
        row FIFO, the W store and the outcome of each W slot
-     - 23,516
+     - 23,436
+     - 14,021
      - 3 fakeregfile_128x64, 7 fakeregfile_32x46
-     - +949 ps
    * - oyx_wht_stage
      - Staging ring and head unit
-     - 17,585
+     - 14,770
+     - 4,091
      - 12 fakeregfile_32x46
-     - +491 ps
    * - oyx_wht_factor_rest
      - Factor control, covariance reads, exact sums and pivots
-     - 18,750
+     - 18,331
+     - 4,433
      - none
-     - +176 ps
    * - oyx_wht_factor_seq
      - Operation sequencer of the factor with the L store
-     - 12,874
+     - 12,962
+     - 706
      - none
-     - +1,054 ps
    * - oyx_wht_mac_rest
      - Grant, coefficient select, operand sums and accumulators
-     - 16,972
+     - 19,605
+     - 3,606
      - none
-     - +946 ps
    * - oyx_wht_mul_lo
-     - Multipliers and complex products of lanes 0 and 1
-     - 17,569
+     - Multipliers and products of lanes 0 and 1
+     - 14,476
+     - 758
      - none
-     - +475 ps
    * - oyx_wht_mul_hi
-     - Multipliers and complex products of lanes 2 and 3
-     - 17,443
+     - Multipliers and products of lanes 2 and 3
+     - 14,293
+     - 758
      - none
-     - +515 ps
 
-Each part was synthesized by the synthesis step of ``make pnr`` alone, the
-same command that ``syn/pnr.sh`` runs for it, in ``build/pnr``::
+Cells are counted by the synthesis step of ``PNR_UNITS=<part> make pnr`` on
+the current RTL, macros included, and ports are the port bits of that
+netlist. On the release 1.1 RTL, ``syn/synth_report.tcl`` found every part
+meeting the clock at WC before placement, the closest being
+oyx_wht_factor_rest at +176 ps, on a path that runs through the part without
+a register, from an output of the sequencer to the W store write data. The
+slack after layout is in the table of layout results.
 
-   make -f $FLOW_HOME/Makefile DESIGN_CONFIG=$PWD/syn/config.mk \
-     WORK_HOME=$PWD/build/pnr NUM_CORES=2 TMPDIR=/tmp OYX_LAYOUT=1 \
-     OYX_UNIT=oyx_wht_mul_lo synth
-
-followed by ``syn/synth_report.tcl`` through the ``run`` target of the flow,
-as ``make synth`` does. Cells are counted like those of the other parts,
-macros included, and the slack is that of the data paths at WC before
-placement. Every part meets the clock, and none has been laid out. The
-figures are of the oyx_wht RTL of release 1.1 (commit bb08184), before the
-rework that took the unit from 13,352 to 12,327 um2, and were not measured
-again.
-
-The parts add up to more than the 106,647 cells of the whole unit, for two
-reasons. About 8,300 cells of oyx_wht_rest are buffers on nets that only
-pass through it: the job contexts to the staging and the factor, and the MAC
-requests and sums between the cut modules. In a layout of the whole unit
-these are wires. A part is also synthesized without the logic around it, so
-nothing is optimized across a cut.
-
-The worst path of oyx_wht_factor_rest
-(+176 ps) runs through the part without a register, from an output of the
-sequencer to the W store write data, so its slack rests on the 20% budgets
-of both ports.
+oyx_wht_rest cannot be placed. Its 14,021 ports are almost twice the 7,560
+places that two layers in each direction give on its die edge. The job
+contexts (2,344 bits) enter the part and leave it again for the staging and
+for the factor, and the MAC requests and sums between the cut modules pass
+through it, and these nets alone take about 11,000 ports. In a layout of the
+whole unit they are wires. A part that can be placed needs either another
+cut, with the staging and the factor control in the same part as the fold,
+or narrower context ports on the staging and the factor, which read only a
+few fields of each context.
 
 Layout results
 --------------
 
 The table lists every unit and part that ``make pnr`` lays out, in its
-order. Routed ones were each run by ``PNR_UNITS=<unit> make pnr``, and the
-figures are those of ``syn/pnr_report.tcl``. Cells and area include the
-macros, the clock tree and the buffers added by the flow, and utilization is
-that area over the core area. The RTL column gives the commit that each
-layout was run on. Commit bb08184 is release 1.1, and of the units routed
-on it only oyx_aug has the same files in the current RTL. oyx_fbuf was routed
-on its current RTL, with the dead and zero-row flags of its rows.
+order. Each was run by ``PNR_UNITS=<unit> make pnr``, and the figures are
+those of ``syn/pnr_report.tcl``. Cells and area include the macros, the
+clock tree and the buffers added by the flow, and utilization is that area
+over the core area. The RTL column says current where the files of the unit
+or part are those of the current RTL, and gives the commit of the layout
+otherwise. Such a layout passed on its own RTL and says nothing about the
+current one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 9 8 10 9 14 14 20
+   :widths: 18 9 8 10 9 14 14 18
 
    * - Unit or part
      - RTL
@@ -414,7 +449,7 @@ on its current RTL, with the dead and zero-row flags of its rows.
      - 41.6%
      - +1,112 / +1,766 ps
      - +62.6 / +18.6 ps
-     - routed, no DRC, pass
+     - routed, no DRC, pass, RTL changed since
    * - oyx_job
      - ab6a1f9
      - 23,699
@@ -422,14 +457,14 @@ on its current RTL, with the dead and zero-row flags of its rows.
      - 46.3%
      - +580 / +1,115 ps
      - +54.5 / +39.8 ps
-     - routed, no DRC, pass
+     - routed, no DRC, pass, RTL changed since
    * - oyx_dma
-     - ab6a1f9
-     - 18,427
-     - 3,323 um2
-     - 44.1%
-     - +1,197 / +1,740 ps
-     - +75.1 / +21.8 ps
+     - current
+     - 17,718
+     - 3,309 um2
+     - 42.9%
+     - +774 / +1,340 ps
+     - +62.2 / +7.9 ps
      - routed, no DRC, pass
    * - oyx_aug
      - bb08184
@@ -446,15 +481,15 @@ on its current RTL, with the dead and zero-row flags of its rows.
      - 40.4%
      - +880 / +1,480 ps
      - +57.5 / +29.6 ps
-     - routed, no DRC, pass
+     - routed, no DRC, pass, RTL changed since
    * - oyx_qrd_rest
-     - bb08184
-     - 15,427
+     - current
+     - 15,498
      - 2,382 um2
      - 41.3%
-     - +159 / +1,169 ps
-     - +56.5 / +27.0 ps
-     - routed, 2 DRC violations, fail
+     - +169 / +1,146 ps
+     - +62.2 / +26.9 ps
+     - routed, no DRC, pass
    * - oyx_qrd_lane
      -
      -
@@ -470,9 +505,9 @@ on its current RTL, with the dead and zero-row flags of its rows.
      - 43.0%
      - +773 / +1,439 ps
      - +50.8 / +11.8 ps
-     - routed, no DRC, pass
+     - routed, no DRC, pass, RTL changed since
    * - oyx_fbuf
-     - 5274e63
+     - current
      - 7,609
      - 2,307 um2
      - 44.6%
@@ -518,7 +553,7 @@ on its current RTL, with the dead and zero-row flags of its rows.
      - 39.7%
      - +373 / +1,318 ps
      - +67.0 / +32.0 ps
-     - routed, no DRC, pass
+     - routed, no DRC, pass, RTL changed since
    * - oyx_pack
      - ab6a1f9
      - 13,849
@@ -526,103 +561,143 @@ on its current RTL, with the dead and zero-row flags of its rows.
      - 41.8%
      - +838 / +1,426 ps
      - +31.6 / +40.2 ps
-     - routed, no DRC, pass
+     - routed, no DRC, pass, RTL changed since
    * - oyx_wht_rest
+     - current
      -
      -
      -
      -
      -
-     -
-     - not laid out
+     - ports do not fit on the die edge, fail
    * - oyx_wht_stage
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - current
+     - 16,345
+     - 2,976 um2
+     - 41.9%
+     - +537 / +1,098 ps
+     - +55.0 / +35.0 ps
+     - routed, no DRC, pass
    * - oyx_wht_factor_rest
+     - current
      -
      -
      -
      -
      -
-     -
-     - not laid out
+     - routing not finished
    * - oyx_wht_factor_seq
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - current
+     - 12,730
+     - 1,661 um2
+     - 41.1%
+     - +304 / +1,230 ps
+     - +48.6 / +28.1 ps
+     - routed, no DRC, pass
    * - oyx_wht_mac_rest
+     - current
      -
      -
      -
      -
      -
-     -
-     - not laid out
+     - routing not finished
    * - oyx_wht_mul_lo
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - current
+     - 13,883
+     - 1,651 um2
+     - 39.5%
+     - +674 / +1,446 ps
+     - +179 / +194 ps
+     - routed, no DRC, pass
    * - oyx_wht_mul_hi
+     - current
      -
      -
      -
      -
      -
-     -
-     - not laid out
+     - routing not finished
 
-Commit ab6a1f9 is the last RTL change of release 1.0. oyx_rsqrt was routed
-on commit 949946a of the release candidate, whose oyx_rsqrt sources differ
-from those of release 1.0 only by a comment in the seed table. That layout is
-not of the current RTL, because IRC raised RsqClients in oyx_pkg from 3 to 4,
-which adds a request port set and an arbiter input for oyx_wht. oyx_rsqrt,
-oyx_job, oyx_pack and oyx_filt were routed with the SDC before commit
-1af3c64, which did not yet add the 100 ps to the minimum delay of unit
-inputs. A layout that meets hold under the earlier SDC also meets it under
-the current one, because only those minimum delays changed. oyx_demap was
-routed with the current SDC, and its route step took 108 minutes with a
-peak of 11.6 GB, with 4 router threads (``PNR_CORES=4``).
+``make pnr`` does not pass. Six of the 22 rows are routed and pass on the
+current RTL: oyx_dma, oyx_qrd_rest, oyx_wht_stage, oyx_wht_factor_seq,
+oyx_wht_mul_lo and oyx_fbuf. The other rows are missing or of earlier RTL:
 
-Since release 1.0, IRC added the W slot to oyx_job, oyx_dma and oyx_filt,
-record word 6 to oyx_regs, the fourth client to oyx_rsqrt and the W slot
-fields to the filter row that oyx_fbuf takes. oyx_dma took the shared AXI
-structs and slot counters, and oyx_demap and oyx_pack the shared item
-header. oyx_fbuf has since been routed again on the current RTL, with the
-current SDC. None of the other units was laid out again.
+* oyx_wht_rest cannot be placed, because its 14,021 ports are almost twice
+  the 7,560 places on its die edge (see Parts of the whitening unit).
+* oyx_wht_mul_hi, oyx_wht_mac_rest and oyx_wht_factor_rest were still in
+  detailed routing when these results were written, and have no result.
+* oyx_qrd_lane, the four oyx_eq parts, oyx_regs, oyx_job, oyx_rsqrt,
+  oyx_filt, oyx_demap and oyx_pack have no layout of the current RTL.
+  oyx_eq_rest now holds the interpolation stage (26,436 cells and 5,629
+  ports at synthesis). Layouts of oyx_pack and oyx_job on the current RTL
+  were stopped in routing and in placement, to leave the machine to the
+  parts of oyx_wht.
+* oyx_regs, oyx_job, oyx_filt, oyx_demap and oyx_pack were routed on the
+  release 1.0 RTL (commit ab6a1f9) and oyx_rsqrt on commit 949946a of the
+  release candidate. IRC has since added the W slot to oyx_job and oyx_filt,
+  record word 6 to oyx_regs and a fourth client to oyx_rsqrt (RsqClients in
+  oyx_pkg went from 3 to 4), and oyx_demap and oyx_pack take the shared item
+  header. Interpolation widened the job context and the descriptor queue.
+  oyx_rsqrt, oyx_job, oyx_pack and oyx_filt were also routed with the SDC
+  before the 100 ps was added to the minimum delay of unit inputs.
+* oyx_aug was routed on the release 1.1 RTL (commit bb08184), whose oyx_aug
+  files are those of the current RTL. Its job context input has since gained
+  the INTERP bit and the 14 interpolation weights of each slot. oyx_aug does
+  not read them, so the current RTL adds unused input ports and no logic.
+* Lane 1 of oyx_qrd at two lanes is in no part.
 
-oyx_aug was routed on the release 1.1 RTL, whose oyx_aug files are those of
-the current RTL. Its job context input (job_ctx_t, from oyx_pkg) has since
-gained the INTERP bit and the 14 interpolation weights of each slot. oyx_aug
-does not read them, so the current RTL adds unused inputs to that layout and
-no logic. Its route step took 131 minutes with a peak of 12.2 GB, with 3
-router threads (``PNR_CORES=3``), on a machine shared with other jobs. The
-parts of oyx_qrd, oyx_eq and oyx_wht have been synthesized, and lane 1 of
-oyx_qrd at two lanes is in no part.
+Every part, and every unit that takes the job contexts, places its ports on
+M4 and M6 and on M5 and M7 at the flow's spacing of two tracks, because one
+layer in each direction does not hold them. oyx_pack, with 2,968 ports, was
+stopped at pin placement with 2,852 places on M4 and M5 alone. The first
+layout of oyx_qrd_rest put its ports one track apart on one layer and left
+two metal spacing violations next to clk_i. On two layers it routes without
+a violation. oyx_aug and oyx_fbuf were laid out with their ports on M4 and
+M5, which held them.
 
-oyx_qrd_rest is the first part laid out. It has 4,101 ports, mostly the job
-contexts of the four slots, which is more than one layer of the die edge
-holds at the flow's pin spacing of two tracks. It was laid out with its ports
-one track apart on M4 and M5. Every net was routed and every timing check
-passes, but the router left two metal spacing violations on M5 between
-clk_i and the two ports beside it, so the part fails. syn/config.mk now
-places the ports of every part on M4 and M6 and on M5 and M7 at the default
-spacing instead, which gives 5,716 places (checked on the placement of this
-run), and the part has not been laid out again with it. Its route step took
-88 minutes with a peak of 5.3 GB, with 2 router threads (``PNR_CORES=2``), on
-a machine shared with other jobs. The same route at a second thread count,
-to compare peak memory, has not been run. oyx_qrd also takes job_ctx_t, so
-the part on the current RTL has the INTERP fields as further unused input
-ports.
+The hold slack of oyx_dma at BC after routing is +7.9 ps, below the 20 ps
+margin of the last hold repair. It is positive, so the row passes.
+
+The route steps below ran with 2 router threads (``PNR_CORES=2``) on an
+8-core, 24 GB machine that ran four or five layouts at once, so their times
+are longer than on a machine of their own. The route of oyx_wht_stage was
+also stopped for 6 minutes while memory ran short. Earlier layouts with more
+threads are given for comparison.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 20 30
+
+   * - Unit or part
+     - Route step
+     - Peak memory
+     - Router threads
+   * - oyx_dma
+     - 100 min
+     - 5.5 GB
+     - 2
+   * - oyx_qrd_rest
+     - 89 min
+     - 4.7 GB
+     - 2
+   * - oyx_wht_stage
+     - 146 min
+     - 5.1 GB
+     - 2
+   * - oyx_wht_factor_seq
+     - 144 min
+     - 4.5 GB
+     - 2
+   * - oyx_wht_mul_lo
+     - 92 min
+     - 4.6 GB
+     - 2
+   * - oyx_aug (earlier)
+     - 131 min
+     - 12.2 GB
+     - 3
+   * - oyx_demap (earlier)
+     - 108 min
+     - 11.6 GB
+     - 4

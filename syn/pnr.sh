@@ -51,7 +51,7 @@ mkdir -p "$work"
 
 # Run one flow at a time, because a routed unit can take most of the memory
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${PNR_CORES:-3}" TMPDIR=/tmp OYX_LAYOUT=1)
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${PNR_CORES:-2}" TMPDIR=/tmp OYX_LAYOUT=1)
 timed=(/usr/bin/time -f "peak memory %M kB, %e s")
 
 failed=""

@@ -115,13 +115,13 @@ It runs the tests with `make --no-print-directory test`.
 | RTL branches hit | at least 90% | 99.2% | coverage |
 | Cover points | all | 143 of 143 reachable, 16 unreachable | coverage |
 | Proofs and covers | all pass | 16 of 16 | formal |
-| Mutants | killed, at most 2 waived | 43 rows, 39 killed, 2 equivalent, 2 waived, 24 last run before interpolation | mutants |
+| Mutants | killed, at most 2 waived | 43 rows, 39 killed, 2 equivalent, 2 waived | mutants |
 | Worst setup slack at WC before placement | no negative slack | +12 ps, TNS 0 | synth |
 | Standard-cell area | least area | 76,489 um2 (597,050 cells) | synth |
 | Area with the 69 register file macros | least area | 87,078 um2 | synth |
 | oyx_wht share of standard-cell area | at most 10% | 16.1%, 12,327 um2 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
-| Units routed, no DRC, no negative slack at WC and BC | all 12 | 9 of 12, 7 of them on release 1.0 RTL (known issue) | pnr |
+| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 6 of 22 on the current RTL, 7 more on earlier RTL (known issue) | pnr |
 | Netlist leaves reset with control outputs known | pass | pass, 203 cycles, release 1.1 netlist | gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles, release 1.1 netlist | gl-test |
 
@@ -141,14 +141,19 @@ of the physical design guide gives the result of each unit and part.
 - oyx_wht's standard-cell area is 16.1% of the block's, against at most 10%,
   and this release has no factor schedule or whitening arithmetic that meets
   it (physical design guide, section Area of the whitening unit).
-- oyx_wht (102,177 cells) is over the 40,000-cell limit of make pnr, and none
-  of its seven parts has been laid out.
-- make pnr does not pass, because the parts of oyx_qrd, oyx_eq and oyx_wht
-  are not routed and lane 1 of oyx_qrd is in no part. oyx_qrd_rest fails on
-  two spacing violations at ports that have since moved, and was not run
-  again.
-- Seven routed units were laid out on the release 1.0 RTL, have changed
-  since, and were not laid out again.
+- oyx_wht_rest, one of the seven layout parts of oyx_wht, cannot be placed.
+  Its 14,021 ports are almost twice the places on its die edge, because the
+  job contexts and the MAC traffic of the other parts pass through it. It
+  needs another cut or narrower context ports (physical design guide,
+  section Parts of the whitening unit).
+- make pnr does not pass. 6 of its 22 units and parts are routed and pass on
+  the current RTL. oyx_wht_mul_hi, oyx_wht_mac_rest and oyx_wht_factor_rest
+  were still routing when the results were written. oyx_qrd_lane, the four
+  oyx_eq parts, oyx_regs, oyx_job, oyx_rsqrt, oyx_filt, oyx_demap and
+  oyx_pack have no layout of the current RTL, and lane 1 of oyx_qrd is in no
+  part (physical design guide, section Layout results).
+- The layout of oyx_aug predates the INTERP bit and weights in its job
+  context input. oyx_aug does not read them.
 - An exactly rank-one covariance can be whitened by its diagonal from M = 3, because
   of rounding below a floored pivot (microarchitecture document, section
   Interference-rejection combining).
