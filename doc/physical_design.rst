@@ -612,21 +612,22 @@ current one.
      - routed, no DRC, pass
    * - oyx_wht_mul_hi
      - current
-     -
-     -
-     -
-     -
-     -
-     - routing not finished
+     - 13,730
+     - 1,635 um2
+     - 39.5%
+     - +530 / +1,376 ps
+     - +184 / +193 ps
+     - routed, no DRC, pass
 
-``make pnr`` does not pass. Six of the 22 rows are routed and pass on the
+``make pnr`` does not pass. Seven of the 22 rows are routed and pass on the
 current RTL: oyx_dma, oyx_qrd_rest, oyx_wht_stage, oyx_wht_factor_seq,
-oyx_wht_mul_lo and oyx_fbuf. The other rows are missing or of earlier RTL:
+oyx_wht_mul_lo, oyx_wht_mul_hi and oyx_fbuf. The other rows are missing or
+of earlier RTL:
 
 * oyx_wht_rest cannot be placed, because its 14,021 ports are almost twice
   the 7,560 places on its die edge (see Parts of the whitening unit).
-* oyx_wht_mul_hi, oyx_wht_mac_rest and oyx_wht_factor_rest were still in
-  detailed routing when these results were written, and have no result.
+* oyx_wht_mac_rest and oyx_wht_factor_rest were still in detailed routing
+  when these results were written, and have no result.
 * oyx_qrd_lane, the four oyx_eq parts, oyx_regs, oyx_job, oyx_rsqrt,
   oyx_filt, oyx_demap and oyx_pack have no layout of the current RTL.
   oyx_eq_rest now holds the interpolation stage (26,436 cells and 5,629
@@ -692,6 +693,10 @@ threads are given for comparison.
    * - oyx_wht_mul_lo
      - 92 min
      - 4.6 GB
+     - 2
+   * - oyx_wht_mul_hi
+     - 74 min
+     - 4.5 GB
      - 2
    * - oyx_aug (earlier)
      - 131 min
