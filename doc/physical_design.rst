@@ -90,8 +90,8 @@ its first pass.
 The run with 6 threads was killed by the kernel when the machine ran out of
 memory, at 50% of the first pass, so it has no complete figure. At the same
 points it used 0.7 to 0.8 GB more than the run with 2 threads. With 2
-threads, every unit and part routed here peaked between 4.5 and 5.5 GB for
-13,000 to 18,000 cells, so two parts of about 20,000 cells fit side by side
+threads, every unit and part routed here peaked between 4.5 and 5.9 GB for
+13,000 to 18,500 cells, so two parts of about 20,000 cells fit side by side
 in 24 GB with room for a third. ``make pnr`` therefore uses 2 threads
 (``PNR_CORES=2``). Five routes of 2 threads side by side needed swap space
 on this machine.
@@ -580,12 +580,12 @@ current one.
      - routed, no DRC, pass
    * - oyx_wht_factor_rest
      - current
-     -
-     -
-     -
-     -
-     -
-     - routing not finished
+     - 18,438
+     - 2,120 um2
+     - 40.9%
+     - +21.8 / +833 ps
+     - +80.6 / +39.0 ps
+     - routed, no DRC, pass
    * - oyx_wht_factor_seq
      - current
      - 12,730
@@ -619,15 +619,15 @@ current one.
      - +184 / +193 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. Seven of the 22 rows are routed and pass on the
-current RTL: oyx_dma, oyx_qrd_rest, oyx_wht_stage, oyx_wht_factor_seq,
-oyx_wht_mul_lo, oyx_wht_mul_hi and oyx_fbuf. The other rows are missing or
-of earlier RTL:
+``make pnr`` does not pass. Eight of the 22 rows are routed and pass on the
+current RTL: oyx_dma, oyx_qrd_rest, oyx_wht_stage, oyx_wht_factor_rest,
+oyx_wht_factor_seq, oyx_wht_mul_lo, oyx_wht_mul_hi and oyx_fbuf. The other
+rows are missing or of earlier RTL:
 
 * oyx_wht_rest cannot be placed, because its 14,021 ports are almost twice
   the 7,560 places on its die edge (see Parts of the whitening unit).
-* oyx_wht_mac_rest and oyx_wht_factor_rest were still in detailed routing
-  when these results were written, and have no result.
+* oyx_wht_mac_rest was still in detailed routing when these results were
+  written, and has no result.
 * oyx_qrd_lane, the four oyx_eq parts, oyx_regs, oyx_job, oyx_rsqrt,
   oyx_filt, oyx_demap and oyx_pack have no layout of the current RTL.
   oyx_eq_rest now holds the interpolation stage (26,436 cells and 5,629
@@ -685,6 +685,10 @@ threads are given for comparison.
    * - oyx_wht_stage
      - 146 min
      - 5.1 GB
+     - 2
+   * - oyx_wht_factor_rest
+     - 76 min
+     - 5.9 GB
      - 2
    * - oyx_wht_factor_seq
      - 144 min

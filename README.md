@@ -121,7 +121,7 @@ It runs the tests with `make --no-print-directory test`.
 | Area with the 69 register file macros | least area | 87,078 um2 | synth |
 | oyx_wht share of standard-cell area | at most 10% | 16.1%, 12,327 um2 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
-| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 7 of 22 on the current RTL, 7 more on earlier RTL (known issue) | pnr |
+| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 8 of 22 on the current RTL, 7 more on earlier RTL (known issue) | pnr |
 | Netlist leaves reset with control outputs known | pass | pass, 203 cycles, release 1.1 netlist | gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles, release 1.1 netlist | gl-test |
 
@@ -146,12 +146,12 @@ of the physical design guide gives the result of each unit and part.
   job contexts and the MAC traffic of the other parts pass through it. It
   needs another cut or narrower context ports (physical design guide,
   section Parts of the whitening unit).
-- make pnr does not pass. 7 of its 22 units and parts are routed and pass on
-  the current RTL. oyx_wht_mac_rest and oyx_wht_factor_rest were still
-  routing when the results were written. oyx_qrd_lane, the four oyx_eq
-  parts, oyx_regs, oyx_job, oyx_rsqrt, oyx_filt, oyx_demap and oyx_pack have
-  no layout of the current RTL, and lane 1 of oyx_qrd is in no part
-  (physical design guide, section Layout results).
+- make pnr does not pass. 8 of its 22 units and parts are routed and pass on
+  the current RTL. oyx_wht_mac_rest was still routing when the results were
+  written. oyx_qrd_lane, the four oyx_eq parts, oyx_regs, oyx_job,
+  oyx_rsqrt, oyx_filt, oyx_demap and oyx_pack have no layout of the current
+  RTL, and lane 1 of oyx_qrd is in no part (physical design guide, section
+  Layout results).
 - The layout of oyx_aug predates the INTERP bit and weights in its job
   context input. oyx_aug does not read them.
 - An exactly rank-one covariance can be whitened by its diagonal from M = 3, because
