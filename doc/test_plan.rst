@@ -554,6 +554,18 @@ corner job.
    * - ``interp_irc``
      - IRC jobs with INTERP at seven shapes, with occasion 1 at 2^-10 of
        occasion 0 in amplitude or 8 dB above it
+   * - ``interp_split_ignored``
+     - Nine INTERP jobs (1x1, 2x2, 3x2, 4x4, 8x4, 8x8 and 8x1, and IRC jobs
+       at 4x2 and 8x8), each pushed once for every SPLIT value of 0, 1, S-1
+       and 15. The copies read the same inputs and write to windows of their
+       own. In the MMSE jobs the PRBs take in turn a zero column in occasion
+       0, an all-zero H in occasion 1 at zero noise (occasion 1 singular,
+       occasion 0 floored), occasion 1 at 2^-5 in amplitude, and the drawn
+       channel, so the two tasks of a PRB differ in dead layers, flags or row
+       exponents. In the IRC jobs occasion 1 is 12 dB above occasion 0 or 30
+       dB below it. The model must give every copy the same bytes, and the
+       block must write the same memory image and the same status and record
+       words 1 to 4, 6 and 7 for every copy
    * - ``interp_b2b_one_prb_s1``, ``interp_b2b_one_prb_s12``
      - One-PRB 8x8 INTERP jobs with S = 1 or 12, each followed back to back
        by a job of another shape with INTERP or without, then one-PRB INTERP

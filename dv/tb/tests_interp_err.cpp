@@ -452,6 +452,188 @@ TB_TEST(interp_irc, 8000000) {
   run_job_list(env, specs, "IRC jobs with INTERP");
 }
 
+// The same INTERP job with SPLIT 0, 1, S-1 and 15, whose two occasions differ in
+// flags and scale. SPLIT is ignored with INTERP, so every copy must write the same
+// LLRs, reports and record.
+
+namespace {
+
+struct SplitCase {
+  int m;
+  int n;
+  int s;
+  bool irc;
+};
+
+// Make the two tasks of each PRB differ: a layer dead in occasion 0, occasion 1
+// singular at zero noise, occasion 1 at 2^-5 in amplitude, or left as drawn.
+// Returns the number of PRBs whose tasks differ in dead layers, singular or floored.
+int split_occasions(Env& env, const JobSpec& placed) {
+  int differ = 0;
+  for (int index = 0; index < placed.prb_count; ++index) {
+    const int prb = placed.prb_start + index;
+    switch (index % 4) {
+      case 0: {
+        oyx::Mat h = read_h(env, placed, prb, 0);
+        const int col = static_cast<int>(env.rng.below(placed.n));
+        for (auto& row : h) {
+          row[col] = oyx::Cplx{0, 0};
+        }
+        write_h(env, placed, prb, 0, h);
+        break;
+      }
+      case 1:
+        write_h(env, placed, prb, 1,
+                oyx::Mat(placed.m, std::vector<oyx::Cplx>(placed.n, oyx::Cplx{0, 0})));
+        env.memory.write32(noise_addr(placed, prb), 0);
+        break;
+      case 2: {
+        oyx::Mat h = read_h(env, placed, prb, 1);
+        for (auto& row : h) {
+          for (auto& entry : row) {
+            entry = oyx::Cplx{entry.re / 32, entry.im / 32};
+          }
+        }
+        write_h(env, placed, prb, 1, h);
+        break;
+      }
+      default:
+        break;
+    }
+
+    // Report the flags and row exponents of both tasks
+    const oyx::TaskOut first = model_task(env, placed, prb, 0);
+    const oyx::TaskOut second = model_task(env, placed, prb, 1);
+    int dead[2] = {0, 0};
+    for (int k = 0; k < placed.n; ++k) {
+      dead[0] |= first.layers[k].dead ? 1 << k : 0;
+      dead[1] |= second.layers[k].dead ? 1 << k : 0;
+    }
+    env.log.info(fmt("PRB %d: dead 0x%02x and 0x%02x, singular %d and %d, floored %d and %d, "
+                     "layer 0 exponent %d and %d",
+                     prb, dead[0], dead[1], first.singular, second.singular, first.aug.floored,
+                     second.aug.floored, first.layers[0].x, second.layers[0].x));
+    if (dead[0] != dead[1] || first.singular != second.singular ||
+        first.aug.floored != second.aug.floored) {
+      ++differ;
+    }
+  }
+  return differ;
+}
+
+}  // namespace
+
+TB_TEST(interp_split_ignored, 30000000) {
+  env.axi.profile = acceptance_profile();
+  env.write(kRegCtrl, kCtrlEnable);
+  const std::vector<SplitCase> cases = {{1, 1, 3, false},  {2, 2, 12, false}, {3, 2, 14, false},
+                                        {4, 4, 7, false},  {8, 4, 12, false}, {8, 8, 12, false},
+                                        {8, 1, 2, false},  {4, 2, 12, true},  {8, 8, 14, true}};
+  const Weights kinds[] = {Weights::kDmrs, Weights::kRandom, Weights::kStep, Weights::kConstant};
+  struct Copies {
+    std::vector<int> jobs;
+    std::vector<uint32_t> offsets;
+  };
+  std::vector<Copies> groups;
+  int total = 0;
+  for (size_t index = 0; index < cases.size(); ++index) {
+    const SplitCase& item = cases[index];
+    const int count = item.irc ? 3 : 4;
+    JobSpec spec =
+        job_shape(item.m, item.n, random_qm(env), item.s, random_start(env, count), count);
+    make_interp(env, spec, kinds[index % 4]);
+    spec.snr_db = static_cast<double>(env.rng.range(10, 30));
+    spec.level_shift = static_cast<int>(env.rng.below(4));
+    if (item.irc) {
+      random_irc(spec, env.rng);
+      spec.occasion1_gain_db = index % 2 == 0 ? -30.0 : 12.0;
+    }
+    const uint32_t window = env.next_window();
+    place(spec, window, env.rng);
+    const JobTruth truth = estimate(env.memory, spec, env.rng);
+    if (!item.irc && split_occasions(env, spec) == 0) {
+      env.log.error(fmt("no PRB of the %dx%d job has tasks of different flags", spec.m, spec.n));
+    }
+
+    // Push one copy per SPLIT value, each writing to a window of its own
+    std::vector<int> splits = {0, 1, std::max(spec.s - 1, 0), 15};
+    std::sort(splits.begin(), splits.end());
+    splits.erase(std::unique(splits.begin(), splits.end()), splits.end());
+    Copies copies;
+    for (const int split : splits) {
+      JobSpec copy = spec;
+      copy.split = split;
+      const uint32_t offset = copies.jobs.empty() ? 0 : env.next_window() - window;
+      copy.llr_base += offset;
+      copy.sinr_base += offset;
+      while (env.pending() >= kQueueEntries - 1) {
+        env.poll();
+      }
+      const int job = env.add_job(copy, false);
+      env.jobs[job].truth = truth;
+      env.log.info(fmt("push %s INTERP, SPLIT %d%s", env.jobs[job].spec.describe().c_str(), split,
+                       item.irc ? ", IRC" : ""));
+      env.push(job);
+      copies.jobs.push_back(job);
+      copies.offsets.push_back(offset);
+      ++total;
+    }
+    groups.push_back(copies);
+    push_job(env, plain_after(env, spec));
+    ++total;
+  }
+  env.wait_all(kTimeout * static_cast<uint64_t>(total), "INTERP jobs with every SPLIT");
+
+  // Compare every copy with the copy of SPLIT 0, in the model and in memory
+  env.log.info("comparing the copies of each job");
+  for (const Copies& copies : groups) {
+    const Job& base = env.jobs[copies.jobs[0]];
+    const std::string name = base.spec.describe();
+    for (size_t copy = 1; copy < copies.jobs.size(); ++copy) {
+      const Job& other = env.jobs[copies.jobs[copy]];
+      const uint32_t offset = copies.offsets[copy];
+
+      bool model_same = base.bytes.size() == other.bytes.size();
+      for (size_t index = 0; model_same && index < base.bytes.size(); ++index) {
+        model_same = base.bytes[index].first + offset == other.bytes[index].first &&
+                     base.bytes[index].second == other.bytes[index].second;
+      }
+      if (!model_same) {
+        env.log.error(fmt("%s: the model writes other bytes with SPLIT %d", name.c_str(),
+                          other.spec.split));
+      }
+
+      int differ = 0;
+      for (const auto& entry : base.bytes) {
+        const uint8_t left = env.memory.read8(entry.first);
+        const uint8_t right = env.memory.read8(entry.first + offset);
+        if (left != right) {
+          if (differ < 5) {
+            env.log.error(fmt("%s: byte 0x%08x is 0x%02x with SPLIT %d, 0x%02x with SPLIT %d",
+                              name.c_str(), entry.first, left, base.spec.split, right,
+                              other.spec.split));
+          }
+          ++differ;
+        }
+      }
+      if ((base.record[0] >> 16) != (other.record[0] >> 16)) {
+        env.log.error(fmt("%s: status %u with SPLIT %d, %u with SPLIT %d", name.c_str(),
+                          base.record[0] >> 16, base.spec.split, other.record[0] >> 16,
+                          other.spec.split));
+      }
+      for (const int word : {1, 2, 3, 4, 6, 7}) {
+        if (base.record[word] != other.record[word]) {
+          env.log.error(fmt("%s: record word %d is 0x%08x with SPLIT %d, 0x%08x with SPLIT %d",
+                            name.c_str(), word, base.record[word], base.spec.split,
+                            other.record[word], other.spec.split));
+        }
+      }
+      env.log.info(fmt("%s: SPLIT %d against %d, %zu bytes, %d differ", name.c_str(),
+                       other.spec.split, base.spec.split, base.bytes.size(), differ));
+    }
+  }
+}
+
 // One-PRB INTERP jobs back to back with jobs of other shapes
 
 namespace {
