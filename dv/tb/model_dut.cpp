@@ -457,11 +457,14 @@ void ModelDut::compute() {
 }
 
 void ModelDut::step_job() {
-  // A killed job issues nothing new and posts once its bursts have drained
+  // A killed job issues no new read and posts once its bursts have drained.
+  // Keep an AR that is waiting for ARREADY until its handshake, because AXI
+  // forbids withdrawing it. The stand-in forms every write block at once, and
+  // a formed block of a killed job is written in full, so no burst is dropped.
   if (kill_status_ != 0 && phase_ != Phase::kIdle) {
-    ar_todo_.clear();
-    aw_todo_.clear();
-    if (rd_out_ == 0 && w_todo_.empty() && wr_out_ == 0) {
+    ar_todo_.resize(ar_waited_ && !ar_todo_.empty() ? 1 : 0);
+    if (ar_todo_.empty() && rd_out_ == 0 && aw_todo_.empty() && w_todo_.empty() &&
+        wr_out_ == 0) {
       record_.status = kill_status_;
       record_.fail_addr = 0;
       kill_status_ = 0;
