@@ -1,5 +1,7 @@
 // Top-level tests of resets, soft resets, full queues and early aborts
 
+#include <algorithm>
+#include <cstdint>
 #include <map>
 #include <memory>
 
@@ -817,6 +819,331 @@ void kill_in_write_burst(Env& env, bool soft_reset) {
 TB_TEST(kill_in_write_burst_abort, 4000000) { kill_in_write_burst(env, false); }
 
 TB_TEST(kill_in_write_burst_soft_reset, 4000000) { kill_in_write_burst(env, true); }
+
+// ABORT and SOFT_RESET after every W beat of a write burst, on shapes from 1x1
+// to 8x8 and on MMSE, IRC and INTERP jobs
+
+namespace {
+
+enum class BurstJobKind { kMmse, kIrc, kInterp };
+
+struct BurstSweepCase {
+  BurstJobKind kind;
+  int m;
+  int n;
+  int qm;
+  int s;
+  int prb_count;
+  int prb_start;
+};
+
+const char* burst_kind_name(BurstJobKind kind) {
+  switch (kind) {
+    case BurstJobKind::kIrc:
+      return "IRC";
+    case BurstJobKind::kInterp:
+      return "INTERP";
+    default:
+      return "MMSE";
+  }
+}
+
+// A write burst as the bus saw it
+struct BusBurst {
+  uint32_t addr = 0;
+  int len = 0;
+  int beats = 0;
+  bool answered = false;
+};
+
+// Every write burst of one run in AW order, with the W beats and the response
+// that reached each. WREADY is held low from the W beat numbered hold_after
+// (counted over the run) on, or from the start when it is 0.
+struct WriteTrace {
+  std::vector<BusBurst> bursts;
+  size_t filling = 0;
+  size_t answering = 0;
+  uint64_t beats = 0;
+  int64_t hold_after = -1;
+  std::vector<std::string> faults;
+};
+
+void trace_writes(Env& run, const std::shared_ptr<WriteTrace>& trace) {
+  Env* env = &run;
+  run.axi.on_write_request = [trace](uint32_t addr, int len, uint64_t) {
+    BusBurst burst;
+    burst.addr = addr;
+    burst.len = len;
+    trace->bursts.push_back(burst);
+  };
+  run.axi.on_write_beat = [trace, env](uint32_t addr, int beat, int len, uint64_t) {
+    ++trace->beats;
+    if (trace->filling >= trace->bursts.size()) {
+      trace->faults.push_back(fmt("W beat %d of 0x%08x with no burst open", beat, addr));
+      return;
+    }
+    BusBurst& burst = trace->bursts[trace->filling];
+    if (burst.addr != addr || burst.len != len || burst.beats != beat) {
+      trace->faults.push_back(fmt("W beat %d of 0x%08x len %d went to burst 0x%08x len %d at "
+                                  "beat %d",
+                                  beat, addr, len, burst.addr, burst.len, burst.beats));
+    }
+    if (++burst.beats == burst.len + 1) {
+      ++trace->filling;
+    }
+    if (trace->hold_after >= 0 && trace->beats == static_cast<uint64_t>(trace->hold_after)) {
+      env->axi.hold_wready = true;
+    }
+  };
+  run.axi.on_write_response = [trace](uint32_t addr, int len, uint8_t, uint64_t) {
+    if (trace->answering >= trace->bursts.size()) {
+      trace->faults.push_back(fmt("B response for 0x%08x with no burst outstanding", addr));
+      return;
+    }
+    BusBurst& burst = trace->bursts[trace->answering++];
+    if (burst.addr != addr || burst.len != len || burst.beats != burst.len + 1) {
+      trace->faults.push_back(fmt("B response for 0x%08x len %d given to burst 0x%08x len %d "
+                                  "with %d of its %d W beats",
+                                  addr, len, burst.addr, burst.len, burst.beats, burst.len + 1));
+    }
+    burst.answered = true;
+  };
+}
+
+// Every burst got AWLEN + 1 beats and its response, and no beat went astray.
+// The AXI slave itself fails a beat whose WLAST is not on beat AWLEN + 1.
+void check_writes(Env& run, const WriteTrace& trace) {
+  for (const std::string& fault : trace.faults) {
+    run.log.error(fault);
+  }
+  uint64_t due = 0;
+  for (const BusBurst& burst : trace.bursts) {
+    due += static_cast<uint64_t>(burst.len + 1);
+    if (burst.beats != burst.len + 1 || !burst.answered) {
+      run.log.error(fmt("write burst 0x%08x ended with %d of its %d W beats%s", burst.addr,
+                        burst.beats, burst.len + 1, burst.answered ? "" : " and no response"));
+    }
+  }
+  if (trace.beats != due) {
+    run.log.error(fmt("%llu W beats for %zu bursts of %llu beats",
+                      static_cast<unsigned long long>(trace.beats), trace.bursts.size(),
+                      static_cast<unsigned long long>(due)));
+  }
+}
+
+JobSpec burst_sweep_job(Env& env, const BurstSweepCase& item, int qm, int prb_start,
+                        int prb_count) {
+  const int split = item.kind == BurstJobKind::kMmse && item.s > 1 ? item.s / 2 : 0;
+  JobSpec spec = job_shape(item.m, item.n, qm, item.s, prb_start, prb_count, split);
+  if (item.kind == BurstJobKind::kIrc) {
+    random_irc(spec, env.rng);
+  } else if (item.kind == BurstJobKind::kInterp) {
+    draw_interp(env, spec);
+  }
+  spec.snr_db = static_cast<double>(env.rng.range(10, 30));
+  return spec;
+}
+
+// The burst that a kill run stops: its index in AW order and the W beats sent at the kill
+struct BurstKill {
+  size_t index = 0;
+  int sent = 0;
+  uint32_t command = 0;
+};
+
+struct BurstProbe {
+  std::vector<BusBurst> bursts;
+  JobSpec placed;
+};
+
+// A command of zero runs the probe, in which the job completes
+std::function<void(Env&)> burst_sweep_scenario(const BurstSweepCase& item, const BurstKill& kill,
+                                               const BurstProbe* probe, BurstProbe* out) {
+  return [item, kill, probe, out](Env& run) {
+    run.axi.profile.wready_gap = 0.4;
+    run.axi.profile.write_latency_max = 120;
+    auto trace = std::make_shared<WriteTrace>();
+    trace_writes(run, trace);
+
+    // Hold WREADY once the W beats before the kill point have gone
+    if (kill.command != 0) {
+      uint64_t before = 0;
+      for (size_t index = 0; index < kill.index; ++index) {
+        before += static_cast<uint64_t>(probe->bursts[index].len + 1);
+      }
+      trace->hold_after = static_cast<int64_t>(before) + kill.sent;
+      run.axi.hold_wready = trace->hold_after == 0;
+    }
+
+    // Push the job alone, with draws of its own for each case
+    run.write(kRegCtrl, kCtrlEnable);
+    const int start = item.prb_start;
+    for (int draw = 0; draw < start; ++draw) {
+      run.rng.u32();
+    }
+    const int victim = add_placed(run, burst_sweep_job(run, item, item.qm, start, item.prb_count));
+    const JobSpec placed = run.jobs[victim].spec;
+    run.push(victim);
+    if (kill.command == 0) {
+      run.wait_all(kTimeout, "job of the probe");
+      check_writes(run, *trace);
+      out->bursts = trace->bursts;
+      out->placed = placed;
+      run.axi.on_write_request = nullptr;
+      run.axi.on_write_beat = nullptr;
+      run.axi.on_write_response = nullptr;
+      return;
+    }
+
+    // Wait for the AW of the burst with WREADY low after its chosen beat
+    wait_for(
+        run,
+        [&run, trace, kill]() {
+          return run.axi.hold_wready && trace->bursts.size() > kill.index;
+        },
+        kTimeout, fmt("AW of write burst %zu with %d W beats sent", kill.index, kill.sent));
+    const BusBurst& expected = probe->bursts[kill.index];
+    BusBurst& open = trace->bursts[kill.index];
+    if (open.addr != expected.addr || open.len != expected.len || open.beats != kill.sent) {
+      run.log.error(fmt("burst %zu is 0x%08x len %d with %d beats sent, the probe had 0x%08x "
+                        "len %d",
+                        kill.index, open.addr, open.len, open.beats, expected.addr,
+                        expected.len));
+      throw TestAbort();
+    }
+
+    // Kill with WREADY held over the CTRL write, then let the burst go on
+    const bool soft = (kill.command & kCtrlSoftReset) != 0;
+    run.run(run.rng.below(4));
+    run.write(kRegCtrl, kCtrlEnable | kill.command);
+    const uint64_t at = run.cycle() - 1;
+    run.run(run.rng.below(4));
+    const int sent = trace->bursts[kill.index].beats;
+    run.axi.hold_wready = false;
+    run.log.info(fmt("%s in cycle %llu with burst 0x%08x at %d of its %d W beats, %d write "
+                     "bursts outstanding",
+                     soft ? "SOFT_RESET" : "ABORT", static_cast<unsigned long long>(at),
+                     expected.addr, sent, expected.len + 1, run.axi.writes_outstanding()));
+    if (sent != kill.sent) {
+      run.log.error(fmt("burst 0x%08x sent %d W beats with WREADY low, %d before", expected.addr,
+                        sent, kill.sent));
+    }
+    run.expect_killed(victim, soft ? oyx::kStatusSoftReset : oyx::kStatusAborted);
+
+    // The next job of the same kind and shape, at another modulation, must be bit-exact.
+    // After ABORT it is pushed at once and runs while the killed job drains.
+    const int qm = item.qm == 8 ? 2 : item.qm + 2;
+    const int next_start = (start + item.prb_count + 3) % (kNumPrb - 2);
+    const JobSpec next = burst_sweep_job(run, item, qm, next_start, 2);
+    if (soft) {
+      run.wait_all(kTimeout, "record of the soft reset");
+      wait_soft_reset_done(run);
+    }
+    run_job_list(run, {next}, "job after the kill");
+
+    // The open burst sent every beat and got its response
+    const BusBurst& closed = trace->bursts[kill.index];
+    if (closed.beats != closed.len + 1 || !closed.answered) {
+      run.log.error(fmt("burst 0x%08x open at the kill ended with %d of its %d W beats%s",
+                        closed.addr, closed.beats, closed.len + 1,
+                        closed.answered ? "" : " and no response"));
+    }
+    check_writes(run, *trace);
+    check_killed_blocks(run, placed);
+    run.log.info(fmt("record of the killed job: 0x%08x 0x%08x, word 6 0x%08x, word 7 0x%08x",
+                     run.jobs[victim].record[0], run.jobs[victim].record[1],
+                     run.jobs[victim].record[6], run.jobs[victim].record[7]));
+  };
+}
+
+// Index of the burst to stop: the longest or the shortest burst nearest the
+// first eighth of the job's bursts, so that later PRBs are not yet in flight.
+// Grouping writes into bursts is free, so the lengths come from the probe.
+size_t pick_burst(const std::vector<BusBurst>& bursts, bool longest) {
+  int len = longest ? -1 : INT32_MAX;
+  for (const BusBurst& burst : bursts) {
+    len = longest ? std::max(len, burst.len) : std::min(len, burst.len);
+  }
+  const size_t mark = bursts.size() / 8;
+  size_t best = bursts.size();
+  size_t best_distance = SIZE_MAX;
+  for (size_t index = 0; index < bursts.size(); ++index) {
+    const size_t distance = index > mark ? index - mark : mark - index;
+    if (bursts[index].len == len && distance < best_distance) {
+      best = index;
+      best_distance = distance;
+    }
+  }
+  return best;
+}
+
+}  // namespace
+
+TB_TEST(kill_write_burst_sweep, 2000000) {
+  // Shapes of the existing tests, each modulation on every kind
+  const std::vector<BurstSweepCase> cases = {
+      {BurstJobKind::kMmse, 1, 1, 2, 8, 12, 3},      {BurstJobKind::kMmse, 2, 2, 4, 6, 10, 40},
+      {BurstJobKind::kMmse, 3, 3, 6, 6, 10, 77},     {BurstJobKind::kMmse, 4, 2, 8, 6, 10, 120},
+      {BurstJobKind::kMmse, 4, 4, 6, 6, 10, 150},    {BurstJobKind::kMmse, 8, 4, 4, 6, 8, 201},
+      {BurstJobKind::kMmse, 8, 8, 8, 6, 8, 258},     {BurstJobKind::kIrc, 1, 1, 4, 8, 12, 10},
+      {BurstJobKind::kIrc, 2, 2, 8, 6, 10, 61},      {BurstJobKind::kIrc, 3, 3, 2, 6, 10, 99},
+      {BurstJobKind::kIrc, 4, 2, 6, 6, 10, 133},     {BurstJobKind::kIrc, 4, 4, 4, 6, 10, 170},
+      {BurstJobKind::kIrc, 8, 4, 8, 6, 8, 215},      {BurstJobKind::kIrc, 8, 8, 6, 6, 8, 0},
+      {BurstJobKind::kInterp, 1, 1, 8, 8, 12, 250},  {BurstJobKind::kInterp, 2, 2, 2, 6, 10, 25},
+      {BurstJobKind::kInterp, 3, 3, 4, 6, 10, 88},   {BurstJobKind::kInterp, 4, 2, 4, 6, 10, 140},
+      {BurstJobKind::kInterp, 4, 4, 8, 6, 10, 190},  {BurstJobKind::kInterp, 8, 4, 6, 6, 8, 230},
+      {BurstJobKind::kInterp, 8, 8, 2, 6, 8, 111},
+  };
+  int failed = 0;
+  int runs = 0;
+  for (const BurstSweepCase& item : cases) {
+    const std::string what = fmt("%s %dx%d qm %d S %d, %d PRBs", burst_kind_name(item.kind),
+                                 item.m, item.n, item.qm, item.s, item.prb_count);
+
+    // Find the job's write bursts in a probe run, which every kill run repeats up to its kill
+    BurstProbe probe;
+    if (!replay(env, fmt("probe of %s", what.c_str()),
+                burst_sweep_scenario(item, BurstKill{}, nullptr, &probe))) {
+      ++failed;
+      continue;
+    }
+    if (probe.bursts.empty()) {
+      env.log.error(fmt("the probe of %s made no write burst", what.c_str()));
+      ++failed;
+      continue;
+    }
+    const size_t longest = pick_burst(probe.bursts, true);
+    const size_t shortest = pick_burst(probe.bursts, false);
+    env.log.info(fmt("%s: %zu write bursts, burst %zu at 0x%08x of %d beats, burst %zu at "
+                     "0x%08x of %d beats",
+                     probe.placed.describe().c_str(), probe.bursts.size(), longest,
+                     probe.bursts[longest].addr, probe.bursts[longest].len + 1, shortest,
+                     probe.bursts[shortest].addr, probe.bursts[shortest].len + 1));
+
+    // Stop the longest burst after each of its beats but the last, and the
+    // shortest before its first beat
+    std::vector<BurstKill> kills;
+    for (const uint32_t command : {kCtrlAbort, kCtrlSoftReset}) {
+      for (int sent = 0; sent <= probe.bursts[longest].len; ++sent) {
+        kills.push_back(BurstKill{longest, sent, command});
+      }
+      if (probe.bursts[shortest].len < probe.bursts[longest].len) {
+        kills.push_back(BurstKill{shortest, 0, command});
+      }
+    }
+    for (const BurstKill& kill : kills) {
+      const std::string label =
+          fmt("%s after %d of the %d W beats of burst %zu of %s",
+              (kill.command & kCtrlSoftReset) != 0 ? "SOFT_RESET" : "ABORT", kill.sent,
+              probe.bursts[kill.index].len + 1, kill.index, what.c_str());
+      ++runs;
+      if (!replay(env, label, burst_sweep_scenario(item, kill, &probe, nullptr))) {
+        ++failed;
+      }
+    }
+  }
+  env.log.info(fmt("write burst kill sweep: %d runs, %d failed", runs, failed));
+}
 
 }  // namespace tb
 
