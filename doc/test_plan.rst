@@ -116,9 +116,9 @@ the runs at the reduced layout sizes are not counted, so the one-layer
 settings of oyx_eq and oyx_demap are among the 12 branch points that are not
 hit.
 
-The last run of ``make coverage`` ran every line of ``dv/tb/tests.txt``, the
-runs listed in ``dv/known_issues.txt`` among them, and measured the results
-below.
+The last run of ``make coverage`` ran every line of ``dv/tb/tests.txt`` as it
+stood before ``kill_write_burst_sweep`` was added, the runs listed in
+``dv/known_issues.txt`` among them, and measured the results below.
 
 .. list-table::
    :header-rows: 1
@@ -186,7 +186,7 @@ Use cases
        ``reset_mid_job``, ``soft_reset_mid_job``,
        ``kill_queued_writes_abort``, ``kill_queued_writes_read_error``,
        ``kill_in_write_burst_abort``, ``kill_in_write_burst_soft_reset``,
-       ``mix_random_recovery``
+       ``kill_write_burst_sweep``, ``mix_random_recovery``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
        ``abort_with_jobs``, ``kill_with_writes_outstanding``,
@@ -205,6 +205,38 @@ record must show ABORTED or SOFT_RESET, and the next job must be bit-exact
 seeds in ``dv/tb/tests.txt`` place the kill after beats 1, 2, 4 and 5 of a
 7-beat burst for ABORT, and after beats 1, 2 and 3 of a 7-beat burst and
 beat 1 of a 5-beat burst for SOFT_RESET.
+
+``kill_write_burst_sweep`` places the kill after every W beat of a burst, on
+21 jobs of 8 to 12 PRBs with 6 or 8 data symbols: MMSE, IRC and INTERP jobs
+at 1x1, 2x2, 3x3, 4x2, 4x4, 8x4 and 8x8, with each modulation order used on
+every kind. MMSE and INTERP jobs have two occasions and IRC jobs one. A probe
+run of each job alone records its write bursts in AW order. The test then
+takes the longest burst nearest the first eighth of the job's bursts and, in
+a fresh run for each offset, holds WREADY low once that burst has sent 0 to
+AWLEN of its W beats (0 means that its AW has been accepted and no W beat
+has). ABORT or SOFT_RESET is written 0 to 3 cycles later and WREADY is
+released 0 to 3 cycles after the write, both drawn from the seed. The
+shortest burst of the job, which on the current RTL is a one-beat SINR
+report or a piece of an LLR block cut at 4 KB, is stopped the same way
+before its only beat. The offsets are counted in W beats, not in cycles, and
+only these two bursts of each job are stopped.
+
+After each kill, every write burst of the run must get exactly AWLEN + 1 W
+beats, in AW order, and its response, and the AXI slave fails any beat with
+WLAST elsewhere than on beat AWLEN + 1. The stopped burst must send its
+remaining beats after the kill. The killed job's record must carry its tag,
+ABORTED or SOFT_RESET, a zero FAIL_ADDR and a zero word 7, each of its LLR
+blocks and SINR reports must be written in full or not at all, and its
+reads must stay within the bound of the per-job bus check. A job of the same
+kind and shape at the next modulation order must then be bit-exact. After
+ABORT it is pushed at once, so it runs while the killed job drains, and
+after SOFT_RESET it is pushed when SOFT_RESET_ACTIVE has cleared.
+
+On the current RTL all 376 kill runs of seed 9401 pass. In 252 of them the
+killed job leaves some of its blocks unwritten, so the kill came before its
+later PRBs were in flight. The test took 63 seconds in
+``make -C dv/tb test GROUPS=reset`` on a machine busy with other runs, and
+about 25 seconds of processor time.
 
 Invariants
 ----------
@@ -231,7 +263,8 @@ Invariants
        LLR and SINR bytes must never be written. The bytes of a killed job
        are not compared. The per-job bus check below also fails a job,
        killed or not, that writes one of its bytes twice. The
-       ``kill_queued_writes_*`` and ``kill_in_write_burst_*`` tests, which
+       ``kill_queued_writes_*``, ``kill_in_write_burst_*`` and
+       ``kill_write_burst_sweep`` tests, which
        kill a job with write blocks queued or a burst half sent, also check
        that each of its LLR blocks and SINR reports is written in full or
        not at all.
@@ -273,7 +306,7 @@ shared ones and, for every killed job, the PRBs that its streams had reached
 at the kill and the reads that followed it. The model stand-in plants a
 double write (``double_write`` in ``dv/tb/selftest.txt``) that the check
 must report. The stand-in runs one job at a time, so it cannot run the meet
-and kill tests.
+tests or the kill tests that start several jobs.
 
 Corner cases
 ------------
@@ -606,9 +639,13 @@ corner job.
 
 Like the IRC kill tests, the error and kill tests of this section and
 ``interp_killed_pair_*`` need several jobs started at once, so they fail on
-the model stand-in. ``kill_reads_sweep`` runs one job at a time but fails on
-the stand-in too, because the stand-in lowers ARVALID on a kill while an AR
-request waits for ARREADY.
+the model stand-in. ``kill_reads_sweep`` and ``kill_write_burst_sweep`` run
+one job at a time and pass on the stand-in, which keeps an AR that waits for
+ARREADY until its handshake when its job is killed, and writes every block
+that it has formed. They are not in the groups of the self-test, so you run
+them on the stand-in with ``make -C dv/tb run-model``, for example
+``TEST=kill_reads_sweep ARGS=+seed=9301``. Both passed there with the seeds
+of ``dv/tb/tests.txt``.
 
 Filter interpolation against floating point
 -------------------------------------------
@@ -848,7 +885,7 @@ Resets
      -
    * - Soft reset in mid-traffic
      - ``soft_reset_mid_job``, ``soft_reset_four_jobs``,
-       ``kill_in_write_burst_soft_reset``
+       ``kill_in_write_burst_soft_reset``, ``kill_write_burst_sweep``
      - ``soft_reset_with_traffic``, ``soft_reset_clear``
    * - An access in the first cycle after a soft reset
      - ``soft_reset_first_cycle``
@@ -1148,9 +1185,10 @@ intermediate clamp of ``oyx_eq_mac`` (the scaled sum held to 18 bits before
 the final rounding) has no cover point of its own, because it engages only
 together with ``eq_symbol_sat_high`` or ``eq_symbol_sat_low``.
 
-ABORT and SOFT_RESET inside a W burst are tested on one job shape only, 2x2
-256-QAM with 5- and 7-beat bursts (``kill_in_write_burst_abort`` and
-``kill_in_write_burst_soft_reset``, four seeds each).
+No test places ABORT or SOFT_RESET inside a W burst while a second job is
+started. ``kill_write_burst_sweep`` stops one or two bursts of a job that is
+alone in the block, and ``kill_in_write_burst_*`` keep the job behind the
+killed one queued until the kill.
 
 No test compares the output of a job with that of an earlier release. MMSE
 jobs and jobs without INTERP are checked against the current model only.
