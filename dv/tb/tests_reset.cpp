@@ -835,6 +835,8 @@ struct BurstSweepCase {
   int s;
   int prb_count;
   int prb_start;
+  // A second job of the same shape, started behind the first before the kill
+  bool pair = false;
 };
 
 const char* burst_kind_name(BurstJobKind kind) {
@@ -984,8 +986,14 @@ std::function<void(Env&)> burst_sweep_scenario(const BurstSweepCase& item, const
     const int victim = add_placed(run, burst_sweep_job(run, item, item.qm, start, item.prb_count));
     const JobSpec placed = run.jobs[victim].spec;
     run.push(victim);
+    const int behind =
+        item.pair ? add_placed(run, burst_sweep_job(run, item, 10 - item.qm, start, item.prb_count))
+                  : -1;
+    if (behind >= 0) {
+      run.push(behind);
+    }
     if (kill.command == 0) {
-      run.wait_all(kTimeout, "job of the probe");
+      run.wait_all(kTimeout * 2, "jobs of the probe");
       check_writes(run, *trace);
       out->bursts = trace->bursts;
       out->placed = placed;
@@ -1015,6 +1023,11 @@ std::function<void(Env&)> burst_sweep_scenario(const BurstSweepCase& item, const
     // Kill with WREADY held over the CTRL write, then let the burst go on
     const bool soft = (kill.command & kCtrlSoftReset) != 0;
     run.run(run.rng.below(4));
+    const int started = status_jobs_active(run.read(kRegStatus));
+    if (started != (behind >= 0 ? 2 : 1)) {
+      run.log.error(fmt("%d jobs started just before the kill, expected %d", started,
+                        behind >= 0 ? 2 : 1));
+    }
     run.write(kRegCtrl, kCtrlEnable | kill.command);
     const uint64_t at = run.cycle() - 1;
     run.run(run.rng.below(4));
@@ -1029,6 +1042,9 @@ std::function<void(Env&)> burst_sweep_scenario(const BurstSweepCase& item, const
                         sent, kill.sent));
     }
     run.expect_killed(victim, soft ? oyx::kStatusSoftReset : oyx::kStatusAborted);
+    if (behind >= 0) {
+      run.expect_killed(behind, soft ? oyx::kStatusSoftReset : oyx::kStatusAborted);
+    }
 
     // The next job of the same kind and shape, at another modulation, must be bit-exact.
     // After ABORT it is pushed at once and runs while the killed job drains.
@@ -1036,7 +1052,7 @@ std::function<void(Env&)> burst_sweep_scenario(const BurstSweepCase& item, const
     const int next_start = (start + item.prb_count + 3) % (kNumPrb - 2);
     const JobSpec next = burst_sweep_job(run, item, qm, next_start, 2);
     if (soft) {
-      run.wait_all(kTimeout, "record of the soft reset");
+      run.wait_all(kTimeout * 2, "records of the soft reset");
       wait_soft_reset_done(run);
     }
     run_job_list(run, {next}, "job after the kill");
@@ -1050,26 +1066,32 @@ std::function<void(Env&)> burst_sweep_scenario(const BurstSweepCase& item, const
     }
     check_writes(run, *trace);
     check_killed_blocks(run, placed);
+    if (behind >= 0) {
+      check_killed_blocks(run, run.jobs[behind].spec);
+    }
     run.log.info(fmt("record of the killed job: 0x%08x 0x%08x, word 6 0x%08x, word 7 0x%08x",
                      run.jobs[victim].record[0], run.jobs[victim].record[1],
                      run.jobs[victim].record[6], run.jobs[victim].record[7]));
   };
 }
 
-// Index of the burst to stop: the longest or the shortest burst nearest the
-// first eighth of the job's bursts, so that later PRBs are not yet in flight.
-// Grouping writes into bursts is free, so the lengths come from the probe.
-size_t pick_burst(const std::vector<BusBurst>& bursts, bool longest) {
+// Index of the burst to stop: the longest or the shortest burst of the first
+// job nearest the first eighth of the bursts, so that later PRBs are not yet
+// in flight. Grouping writes into bursts is free, so the lengths come from the probe.
+size_t pick_burst(const std::vector<BusBurst>& bursts, uint32_t window, bool longest) {
+  auto own = [window](const BusBurst& burst) { return (burst.addr & kWindowMask) == window; };
   int len = longest ? -1 : INT32_MAX;
   for (const BusBurst& burst : bursts) {
-    len = longest ? std::max(len, burst.len) : std::min(len, burst.len);
+    if (own(burst)) {
+      len = longest ? std::max(len, burst.len) : std::min(len, burst.len);
+    }
   }
   const size_t mark = bursts.size() / 8;
   size_t best = bursts.size();
   size_t best_distance = SIZE_MAX;
   for (size_t index = 0; index < bursts.size(); ++index) {
     const size_t distance = index > mark ? index - mark : mark - index;
-    if (bursts[index].len == len && distance < best_distance) {
+    if (own(bursts[index]) && bursts[index].len == len && distance < best_distance) {
       best = index;
       best_distance = distance;
     }
@@ -1077,28 +1099,15 @@ size_t pick_burst(const std::vector<BusBurst>& bursts, bool longest) {
   return best;
 }
 
-}  // namespace
-
-TB_TEST(kill_write_burst_sweep, 2000000) {
-  // Shapes of the existing tests, each modulation on every kind
-  const std::vector<BurstSweepCase> cases = {
-      {BurstJobKind::kMmse, 1, 1, 2, 8, 12, 3},      {BurstJobKind::kMmse, 2, 2, 4, 6, 10, 40},
-      {BurstJobKind::kMmse, 3, 3, 6, 6, 10, 77},     {BurstJobKind::kMmse, 4, 2, 8, 6, 10, 120},
-      {BurstJobKind::kMmse, 4, 4, 6, 6, 10, 150},    {BurstJobKind::kMmse, 8, 4, 4, 6, 8, 201},
-      {BurstJobKind::kMmse, 8, 8, 8, 6, 8, 258},     {BurstJobKind::kIrc, 1, 1, 4, 8, 12, 10},
-      {BurstJobKind::kIrc, 2, 2, 8, 6, 10, 61},      {BurstJobKind::kIrc, 3, 3, 2, 6, 10, 99},
-      {BurstJobKind::kIrc, 4, 2, 6, 6, 10, 133},     {BurstJobKind::kIrc, 4, 4, 4, 6, 10, 170},
-      {BurstJobKind::kIrc, 8, 4, 8, 6, 8, 215},      {BurstJobKind::kIrc, 8, 8, 6, 6, 8, 0},
-      {BurstJobKind::kInterp, 1, 1, 8, 8, 12, 250},  {BurstJobKind::kInterp, 2, 2, 2, 6, 10, 25},
-      {BurstJobKind::kInterp, 3, 3, 4, 6, 10, 88},   {BurstJobKind::kInterp, 4, 2, 4, 6, 10, 140},
-      {BurstJobKind::kInterp, 4, 4, 8, 6, 10, 190},  {BurstJobKind::kInterp, 8, 4, 6, 6, 8, 230},
-      {BurstJobKind::kInterp, 8, 8, 2, 6, 8, 111},
-  };
+// Probe each case, then kill it after each W beat of its longest burst and
+// before the beat of its shortest
+void sweep_write_bursts(Env& env, const std::vector<BurstSweepCase>& cases) {
   int failed = 0;
   int runs = 0;
   for (const BurstSweepCase& item : cases) {
-    const std::string what = fmt("%s %dx%d qm %d S %d, %d PRBs", burst_kind_name(item.kind),
-                                 item.m, item.n, item.qm, item.s, item.prb_count);
+    const std::string what = fmt("%s %dx%d qm %d S %d, %d PRBs%s", burst_kind_name(item.kind),
+                                 item.m, item.n, item.qm, item.s, item.prb_count,
+                                 item.pair ? ", two jobs" : "");
 
     // Find the job's write bursts in a probe run, which every kill run repeats up to its kill
     BurstProbe probe;
@@ -1107,13 +1116,14 @@ TB_TEST(kill_write_burst_sweep, 2000000) {
       ++failed;
       continue;
     }
-    if (probe.bursts.empty()) {
+    const uint32_t window = probe.placed.h_base & kWindowMask;
+    const size_t longest = pick_burst(probe.bursts, window, true);
+    const size_t shortest = pick_burst(probe.bursts, window, false);
+    if (longest >= probe.bursts.size()) {
       env.log.error(fmt("the probe of %s made no write burst", what.c_str()));
       ++failed;
       continue;
     }
-    const size_t longest = pick_burst(probe.bursts, true);
-    const size_t shortest = pick_burst(probe.bursts, false);
     env.log.info(fmt("%s: %zu write bursts, burst %zu at 0x%08x of %d beats, burst %zu at "
                      "0x%08x of %d beats",
                      probe.placed.describe().c_str(), probe.bursts.size(), longest,
@@ -1143,6 +1153,39 @@ TB_TEST(kill_write_burst_sweep, 2000000) {
     }
   }
   env.log.info(fmt("write burst kill sweep: %d runs, %d failed", runs, failed));
+}
+
+}  // namespace
+
+TB_TEST(kill_write_burst_sweep, 2000000) {
+  // Shapes of the existing tests, each modulation on every kind
+  const std::vector<BurstSweepCase> cases = {
+      {BurstJobKind::kMmse, 1, 1, 2, 8, 12, 3},      {BurstJobKind::kMmse, 2, 2, 4, 6, 10, 40},
+      {BurstJobKind::kMmse, 3, 3, 6, 6, 10, 77},     {BurstJobKind::kMmse, 4, 2, 8, 6, 10, 120},
+      {BurstJobKind::kMmse, 4, 4, 6, 6, 10, 150},    {BurstJobKind::kMmse, 8, 4, 4, 6, 8, 201},
+      {BurstJobKind::kMmse, 8, 8, 8, 6, 8, 258},     {BurstJobKind::kIrc, 1, 1, 4, 8, 12, 10},
+      {BurstJobKind::kIrc, 2, 2, 8, 6, 10, 61},      {BurstJobKind::kIrc, 3, 3, 2, 6, 10, 99},
+      {BurstJobKind::kIrc, 4, 2, 6, 6, 10, 133},     {BurstJobKind::kIrc, 4, 4, 4, 6, 10, 170},
+      {BurstJobKind::kIrc, 8, 4, 8, 6, 8, 215},      {BurstJobKind::kIrc, 8, 8, 6, 6, 8, 0},
+      {BurstJobKind::kInterp, 1, 1, 8, 8, 12, 250},  {BurstJobKind::kInterp, 2, 2, 2, 6, 10, 25},
+      {BurstJobKind::kInterp, 3, 3, 4, 6, 10, 88},   {BurstJobKind::kInterp, 4, 2, 4, 6, 10, 140},
+      {BurstJobKind::kInterp, 4, 4, 8, 6, 10, 190},  {BurstJobKind::kInterp, 8, 4, 6, 6, 8, 230},
+      {BurstJobKind::kInterp, 8, 8, 2, 6, 8, 111},
+  };
+  sweep_write_bursts(env, cases);
+}
+
+// The same with a second job started behind the killed one
+TB_TEST(kill_write_burst_sweep_two_jobs, 2000000) {
+  const std::vector<BurstSweepCase> cases = {
+      {BurstJobKind::kMmse, 2, 2, 4, 6, 8, 40, true},
+      {BurstJobKind::kMmse, 8, 8, 8, 6, 6, 200, true},
+      {BurstJobKind::kIrc, 4, 2, 6, 6, 8, 133, true},
+      {BurstJobKind::kIrc, 8, 4, 2, 6, 6, 20, true},
+      {BurstJobKind::kInterp, 4, 4, 8, 6, 8, 190, true},
+      {BurstJobKind::kInterp, 1, 1, 6, 8, 10, 250, true},
+  };
+  sweep_write_bursts(env, cases);
 }
 
 }  // namespace tb
