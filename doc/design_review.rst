@@ -88,9 +88,9 @@ dv/tb/tests.txt, run by make test.
        err_write_sinr, err_slot_8x8_read, err_slot_8x8_write,
        err_slot_8x8_last_write, abort_mid_job, kill_queued_writes_abort,
        kill_queued_writes_read_error, kill_in_write_burst_abort,
-       kill_in_write_burst_soft_reset, kill_write_burst_sweep, and the
-       per-job bus check of every top-level test; dv/formal/job_slots.sby,
-       and the
+       kill_in_write_burst_soft_reset, kill_write_burst_sweep,
+       kill_write_burst_sweep_two_jobs, and the per-job bus check of every
+       top-level test; dv/formal/job_slots.sby, and the
        start_busy_slot_a, post_with_traffic_a and slot tracking assertions of
        oyx_job
    * - DR7

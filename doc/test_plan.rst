@@ -186,7 +186,8 @@ Use cases
        ``reset_mid_job``, ``soft_reset_mid_job``,
        ``kill_queued_writes_abort``, ``kill_queued_writes_read_error``,
        ``kill_in_write_burst_abort``, ``kill_in_write_burst_soft_reset``,
-       ``kill_write_burst_sweep``, ``mix_random_recovery``
+       ``kill_write_burst_sweep``, ``kill_write_burst_sweep_two_jobs``,
+       ``mix_random_recovery``
      - ``read_slverr``, ``read_decerr``, ``write_slverr``,
        ``write_decerr``, ``record_cg.status.*``, ``killed_pair``,
        ``abort_with_jobs``, ``kill_with_writes_outstanding``,
@@ -232,11 +233,20 @@ kind and shape at the next modulation order must then be bit-exact. After
 ABORT it is pushed at once, so it runs while the killed job drains, and
 after SOFT_RESET it is pushed when SOFT_RESET_ACTIVE has cleared.
 
-On the current RTL all 376 kill runs of seed 9401 pass. In 252 of them the
-killed job leaves some of its blocks unwritten, so the kill came before its
-later PRBs were in flight. The test took 63 seconds in
-``make -C dv/tb test GROUPS=reset`` on a machine busy with other runs, and
-about 25 seconds of processor time.
+``kill_write_burst_sweep_two_jobs`` does the same on six jobs of 6 to 10
+PRBs (2x2 and 8x8 MMSE, 4x2 and 8x4 IRC, 4x4 and 1x1 INTERP), each with a
+second job of the same kind and shape, at another modulation order, pushed
+right behind it. The stopped bursts are taken from the first job, STATUS
+must show both jobs started just before the kill, and both must be killed,
+with the record and block checks above applied to each.
+
+On the current RTL all 376 kill runs of ``kill_write_burst_sweep`` (seed 9401)
+and all 122 of ``kill_write_burst_sweep_two_jobs`` (seed 9402) pass. The
+killed job leaves some of its blocks unwritten in 252 of the 376 runs, and
+220 of the 244 jobs killed in the two-job runs do, so most kills came before
+the later PRBs were in flight. In ``make -C dv/tb test GROUPS=reset``, on a
+machine busy with other runs, the two tests took 66 and 29 seconds. Run
+alone they took about 25 and 11 seconds of processor time.
 
 Invariants
 ----------
@@ -264,7 +274,7 @@ Invariants
        are not compared. The per-job bus check below also fails a job,
        killed or not, that writes one of its bytes twice. The
        ``kill_queued_writes_*``, ``kill_in_write_burst_*`` and
-       ``kill_write_burst_sweep`` tests, which
+       ``kill_write_burst_sweep*`` tests, which
        kill a job with write blocks queued or a burst half sent, also check
        that each of its LLR blocks and SINR reports is written in full or
        not at all.
@@ -645,7 +655,8 @@ ARREADY until its handshake when its job is killed, and writes every block
 that it has formed. They are not in the groups of the self-test, so you run
 them on the stand-in with ``make -C dv/tb run-model``, for example
 ``TEST=kill_reads_sweep ARGS=+seed=9301``. Both passed there with the seeds
-of ``dv/tb/tests.txt``.
+of ``dv/tb/tests.txt``. ``kill_write_burst_sweep_two_jobs`` needs two jobs
+started at once and fails on the stand-in.
 
 Filter interpolation against floating point
 -------------------------------------------
@@ -885,7 +896,8 @@ Resets
      -
    * - Soft reset in mid-traffic
      - ``soft_reset_mid_job``, ``soft_reset_four_jobs``,
-       ``kill_in_write_burst_soft_reset``, ``kill_write_burst_sweep``
+       ``kill_in_write_burst_soft_reset``, ``kill_write_burst_sweep``,
+       ``kill_write_burst_sweep_two_jobs``
      - ``soft_reset_with_traffic``, ``soft_reset_clear``
    * - An access in the first cycle after a soft reset
      - ``soft_reset_first_cycle``
@@ -1185,10 +1197,10 @@ intermediate clamp of ``oyx_eq_mac`` (the scaled sum held to 18 bits before
 the final rounding) has no cover point of its own, because it engages only
 together with ``eq_symbol_sat_high`` or ``eq_symbol_sat_low``.
 
-No test places ABORT or SOFT_RESET inside a W burst while a second job is
-started. ``kill_write_burst_sweep`` stops one or two bursts of a job that is
-alone in the block, and ``kill_in_write_burst_*`` keep the job behind the
-killed one queued until the kill.
+ABORT and SOFT_RESET inside a W burst are placed by W beat, on one or two
+bursts of each job of ``kill_write_burst_sweep`` and
+``kill_write_burst_sweep_two_jobs``. No test places them on every cycle of a
+WREADY stall, or with three or four jobs started.
 
 No test compares the output of a job with that of an earlier release. MMSE
 jobs and jobs without INTERP are checked against the current model only.

@@ -175,7 +175,5 @@ of the physical design guide gives the result of each unit and part.
 - The per-job bus check leaves out shared reads of two jobs pushed from one
   window. The model stand-in runs one job at a time and cannot run the meet
   tests or the kill tests that start several jobs.
-- ABORT and SOFT_RESET inside a W burst are not tested while a second job
-  is started.
 - Coverage counts the top-level tests only, so the one-layer settings of
   oyx_eq and oyx_demap are among the branches not hit.
