@@ -4,6 +4,7 @@
 
 #include <cmath>
 #include <cstdint>
+#include <utility>
 #include <vector>
 
 namespace tb {
@@ -70,6 +71,14 @@ class Rng {
   template <typename T>
   const T& pick(const std::vector<T>& items) {
     return items[below(items.size())];
+  }
+
+  // Fisher-Yates from the last item down
+  template <typename T>
+  void shuffle(std::vector<T>& items) {
+    for (size_t index = items.size(); index > 1; --index) {
+      std::swap(items[index - 1], items[below(index)]);
+    }
   }
 
  private:

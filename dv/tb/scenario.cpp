@@ -3,6 +3,7 @@
 #include "scenario.h"
 
 #include <exception>
+#include <memory>
 
 namespace tb {
 
@@ -19,21 +20,64 @@ JobSpec job_shape(int m, int n, int qm, int s, int prb_start, int prb_count, int
   return spec;
 }
 
+int random_qm(Env& env) { return 2 * static_cast<int>(env.rng.range(1, 4)); }
+
+int random_start(Env& env, int count) {
+  return static_cast<int>(env.rng.below(static_cast<uint64_t>(kNumPrb - count + 1)));
+}
+
+int random_prb_count(Env& env) {
+  const double size = env.rng.uniform();
+  return static_cast<int>(size < 0.7   ? env.rng.range(1, 6)
+                          : size < 0.9 ? env.rng.range(7, 20)
+                                       : env.rng.range(21, 40));
+}
+
+JobSpec short_job(Env& env, int m, int n) {
+  const int symbols = static_cast<int>(env.rng.range(1, 2));
+  const int count = static_cast<int>(env.rng.range(1, 2));
+  const int split = symbols == 2 && env.rng.chance(0.5) ? 1 : 0;
+  return job_shape(m, n, random_qm(env), symbols, random_start(env, count), count, split);
+}
+
+int push_job(Env& env, JobSpec spec) {
+  if (spec.h_base == 0) {
+    place(spec, env.next_window(), env.rng);
+  }
+  while (env.pending() >= kQueueEntries - 1) {
+    env.poll();
+  }
+  const int job = env.add_job(spec);
+  env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
+  env.push(job);
+  return job;
+}
+
 void run_job_list(Env& env, std::vector<JobSpec> specs, const std::string& what) {
   env.write(kRegCtrl, kCtrlEnable);
-  for (JobSpec& spec : specs) {
-    if (spec.h_base == 0) {
-      place(spec, env.next_window(), env.rng);
-    }
-    while (env.pending() >= kQueueEntries - 1) {
-      env.poll();
-    }
-    const int job = env.add_job(spec);
-    env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
-    env.push(job);
+  for (const JobSpec& spec : specs) {
+    push_job(env, spec);
   }
   env.wait_all(kScenarioJobTimeout * specs.size(), what);
   env.report_decode();
+}
+
+void check_slot_perf(Env& env, const std::string& what) {
+  const uint32_t job_cycles = env.jobs.back().record[5];
+  const uint32_t perf_cycles = env.read(kRegPerfCycles);
+  const uint32_t qr = env.read(kRegPerfQrBusy);
+  const uint32_t eq = env.read(kRegPerfEqBusy);
+  const double qr_share = job_cycles ? 100.0 * qr / job_cycles : 0.0;
+  const double eq_share = job_cycles ? 100.0 * eq / job_cycles : 0.0;
+  env.log.info(fmt("perf: job cycles %u (limit 184000), PERF_CYCLES %u", job_cycles, perf_cycles));
+  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), limit 85%%", qr,
+                   qr_share, eq, eq_share));
+  if (job_cycles == 0 || job_cycles > 184000) {
+    env.log.error(fmt("%s took %u cycles, limit 184000", what.c_str(), job_cycles));
+  }
+  if (qr_share < 85.0 || eq_share < 85.0) {
+    env.log.error(fmt("busy below 85%%: QR %.1f%%, EQ %.1f%%", qr_share, eq_share));
+  }
 }
 
 int add_placed(Env& env, JobSpec spec) {
@@ -109,6 +153,110 @@ void wait_soft_reset_done(Env& env) {
   wait_status(
       env, [](uint32_t status) { return (status & OYX_STATUS_SOFT_RESET_ACTIVE) == 0; },
       kScenarioJobTimeout, "end of the soft reset");
+}
+
+void expect_control_cleared(Env& env, const std::string& when) {
+  env.expect_reg(kRegCtrl, 0, when + ", CTRL");
+  env.expect_reg(kRegStatus, 0, when + ", STATUS");
+  env.expect_reg(kRegIrqStatus, 0, when + ", IRQ_STATUS");
+  env.expect_reg(kRegIrqEnable, 0, when + ", IRQ_ENABLE");
+  env.expect_reg(kRegEntries, 0, when + ", ENTRIES");
+  env.expect_reg(kRegPerfCycles, 0, when + ", PERF_CYCLES");
+}
+
+void pulse_reset(Env& env, int cycles) {
+  env.set_reset(true);
+  env.run(static_cast<uint64_t>(cycles));
+  env.set_reset(false);
+  while (env.in_reset()) {
+    env.tick();
+  }
+  env.forget_pending();
+}
+
+std::vector<int> push_pair_until_read(Env& env, int first, int second, uint8_t id, uint32_t mark,
+                                      const std::string& item) {
+  auto reached = std::make_shared<bool>(false);
+  env.axi.on_read_request = [reached, id, mark](uint8_t stream, uint32_t addr, int len, uint64_t) {
+    if (stream == id && mark - addr < static_cast<uint32_t>(len + 1) * kBeatBytes) {
+      *reached = true;
+    }
+  };
+  env.push(first);
+  env.push(second);
+  wait_for(env, [reached]() { return *reached; }, kScenarioJobTimeout,
+           fmt("read of the %s", item.c_str()));
+  env.axi.on_read_request = nullptr;
+
+  const uint32_t status = env.read(kRegStatus);
+  env.log.info(fmt("%s requested, STATUS 0x%08x, %llu write beats so far", item.c_str(), status,
+                   static_cast<unsigned long long>(env.axi.stats.write_beats)));
+  if (status_jobs_active(status) != 2) {
+    env.log.error("both jobs should be started when the kill comes");
+  }
+  return {first, second};
+}
+
+void abort_started(Env& env, const std::vector<int>& started, const std::vector<int>& queued,
+                   const std::string& what) {
+  env.write(kRegCtrl, kCtrlAbort);
+  for (const int job : started) {
+    env.expect_killed(job, oyx::kStatusAborted);
+  }
+  env.wait_level(static_cast<int>(started.size()), kScenarioJobTimeout, what);
+  for (size_t record = 0; record < started.size(); ++record) {
+    env.pop_record();
+  }
+  env.log.info("enabling; the queued jobs must run bit-exact");
+  env.write(kRegCtrl, kCtrlEnable);
+  env.wait_all(kScenarioJobTimeout * queued.size(), "jobs after the abort");
+}
+
+void soft_reset_started(Env& env, const std::vector<int>& started,
+                        const std::vector<int>& queued) {
+  env.write(kRegCtrl, kCtrlSoftReset);
+  for (const int job : started) {
+    env.expect_killed(job, oyx::kStatusSoftReset);
+  }
+  for (const int job : queued) {
+    env.jobs[job].expected_status = oyx::kStatusFlushed;
+  }
+  env.wait_all(kScenarioJobTimeout, "soft reset records");
+  wait_soft_reset_done(env);
+
+  env.log.info("running the flushed jobs again after the soft reset");
+  std::vector<JobSpec> again;
+  for (const int job : queued) {
+    JobSpec spec = env.jobs[job].spec;
+    spec.tag = 0;
+    again.push_back(spec);
+  }
+  run_job_list(env, again, "jobs after the soft reset");
+}
+
+ReadsUntilError::ReadsUntilError(Env& env) : env_(env) {
+  env_.axi.on_read_request = [this](uint8_t, uint32_t addr, int, uint64_t) {
+    if (error_cycle_ == 0) {
+      ++reads_[addr & kWindowMask];
+    }
+  };
+}
+
+ReadsUntilError::~ReadsUntilError() { env_.axi.on_read_request = nullptr; }
+
+uint32_t ReadsUntilError::wait(const std::vector<int>& behind) {
+  wait_for(env_, [this]() { return !env_.axi.error_events.empty(); }, 250000,
+           "the error response");
+  error_cycle_ = env_.cycle();
+  const uint32_t status = env_.read(kRegStatus);
+  behind_reads_ = 0;
+  for (const int job : behind) {
+    behind_reads_ += reads_[env_.jobs[job].spec.h_base & kWindowMask];
+  }
+  env_.log.info(fmt("error response at cycle %llu, STATUS 0x%08x, %d read bursts of the jobs "
+                    "behind issued",
+                    static_cast<unsigned long long>(error_cycle_), status, behind_reads_));
+  return status;
 }
 
 IrqWatch::IrqWatch(Env& env) : env_(env) {

@@ -4,6 +4,7 @@
 
 #include <cstdint>
 #include <functional>
+#include <map>
 #include <string>
 #include <vector>
 
@@ -13,11 +14,33 @@ namespace tb {
 
 constexpr uint64_t kScenarioJobTimeout = 400000;
 
+// Address bits of the 16 MB window that place() gives each job
+constexpr uint32_t kWindowMask = 0xFF000000u;
+
 // Descriptor field values of one job; the layout comes from place()
 JobSpec job_shape(int m, int n, int qm, int s, int prb_start, int prb_count, int split = 0);
 
+// Draw a modulation order of 2, 4, 6 or 8 bits
+int random_qm(Env& env);
+
+// Draw the first PRB of a range of `count` PRBs
+int random_start(Env& env, int count);
+
+// Draw a PRB count of 1 to 6 on 70% of jobs, 7 to 20 on 20% and 21 to 40 on 10%
+int random_prb_count(Env& env);
+
+// Draw a job of one or two symbols and one or two PRBs, half of the two-symbol
+// jobs with two occasions
+JobSpec short_job(Env& env, int m, int n);
+
+// Place, add and push one job, keeping a free queue entry for the next
+int push_job(Env& env, JobSpec spec);
+
 // Place, push and check jobs back to back, keeping the queue topped up
 void run_job_list(Env& env, std::vector<JobSpec> specs, const std::string& what);
+
+// Check the cycle count and busy shares of the last job against the slot job limits
+void check_slot_perf(Env& env, const std::string& what);
 
 // Give a job its layout in a window of its own and add it to the scoreboard
 int add_placed(Env& env, JobSpec spec);
@@ -41,6 +64,43 @@ uint32_t wait_status(Env& env, const std::function<bool(uint32_t)>& done, uint64
 
 // Poll STATUS until SOFT_RESET_ACTIVE is clear
 void wait_soft_reset_done(Env& env);
+
+// Read CTRL, STATUS, IRQ_STATUS, IRQ_ENABLE, ENTRIES and PERF_CYCLES and expect zero
+void expect_control_cleared(Env& env, const std::string& when);
+
+// Assert rst_ni for some cycles and return in the first cycle after the internal reset ends
+void pulse_reset(Env& env, int cycles);
+
+// Push two jobs and return once a read request on stream `id` covers `mark`, with
+// both jobs started; `item` names the item at the mark
+std::vector<int> push_pair_until_read(Env& env, int first, int second, uint8_t id, uint32_t mark,
+                                      const std::string& item);
+
+// Abort the started jobs with the queued ones held back, then enable and run those
+void abort_started(Env& env, const std::vector<int>& started, const std::vector<int>& queued,
+                   const std::string& what);
+
+// Soft reset with jobs started and queued, then push the flushed jobs again
+void soft_reset_started(Env& env, const std::vector<int>& started,
+                        const std::vector<int>& queued);
+
+// Count the read bursts of each job window until the first error response
+class ReadsUntilError {
+ public:
+  explicit ReadsUntilError(Env& env);
+  ~ReadsUntilError();
+
+  // Wait for the error response, log it with the read bursts of the jobs behind
+  // the failing one, and return STATUS read right after it
+  uint32_t wait(const std::vector<int>& behind);
+  int behind_reads() const { return behind_reads_; }
+
+ private:
+  Env& env_;
+  std::map<uint32_t, int> reads_;
+  uint64_t error_cycle_ = 0;
+  int behind_reads_ = 0;
+};
 
 // Edge at which IRQ_STATUS was first set, from the first rise of irq_o. An
 // event in cycle E sets IRQ_STATUS at the edge of E, and irq_o follows one

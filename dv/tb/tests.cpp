@@ -39,12 +39,7 @@ bool mapped(uint16_t word) {
 void check_reset_values(Env& env, const std::string& when) {
   env.expect_reg(kRegId, kIdValue, when + ", ID");
   env.expect_reg(kRegVersion, kVersionValue, when + ", VERSION");
-  env.expect_reg(kRegCtrl, 0, when + ", CTRL");
-  env.expect_reg(kRegStatus, 0, when + ", STATUS");
-  env.expect_reg(kRegIrqStatus, 0, when + ", IRQ_STATUS");
-  env.expect_reg(kRegIrqEnable, 0, when + ", IRQ_ENABLE");
-  env.expect_reg(kRegEntries, 0, when + ", ENTRIES");
-  env.expect_reg(kRegPerfCycles, 0, when + ", PERF_CYCLES");
+  expect_control_cleared(env, when);
   env.expect_reg(kRegPerfQrBusy, 0, when + ", PERF_QR_BUSY");
   env.expect_reg(kRegPerfEqBusy, 0, when + ", PERF_EQ_BUSY");
   for (int word = 0; word < 8; ++word) {
@@ -569,9 +564,7 @@ TB_TEST(reg_push_back_to_back, 4000000) {
     if (round.first == Order::kDescending) {
       std::reverse(words.begin(), words.end());
     } else if (round.first == Order::kRandom) {
-      for (size_t index = words.size() - 1; index > 0; --index) {
-        std::swap(words[index], words[env.rng.below(static_cast<uint32_t>(index + 1))]);
-      }
+      env.rng.shuffle(words);
     } else if (round.first == Order::kNone) {
       words.clear();
     }
@@ -717,7 +710,7 @@ TB_TEST(job_2x2_random, 4000000) {
     JobSpec spec;
     random_shape(spec, env.rng, {{2, 2}, {2, 1}});
     spec.prb_count = static_cast<int>(env.rng.range(1, 12));
-    spec.prb_start = static_cast<int>(env.rng.below(kNumPrb - spec.prb_count + 1));
+    spec.prb_start = random_start(env, spec.prb_count);
     specs.push_back(spec);
   }
   run_job_list(env, specs, "random 2x2 jobs");
@@ -903,14 +896,12 @@ TB_TEST(mix_shapes, 20000000) {
   }
   for (JobSpec& spec : specs) {
     spec.prb_count = static_cast<int>(env.rng.range(1, 6));
-    spec.prb_start = static_cast<int>(env.rng.below(kNumPrb - spec.prb_count + 1));
+    spec.prb_start = random_start(env, spec.prb_count);
     if (env.rng.chance(0.2)) {
       spec.channel = Channel::kCorrelated;
     }
   }
-  for (size_t index = specs.size() - 1; index > 0; --index) {
-    std::swap(specs[index], specs[env.rng.below(index + 1)]);
-  }
+  env.rng.shuffle(specs);
   run_job_list(env, specs, "random shape mix");
 }
 
@@ -923,21 +914,7 @@ TB_TEST(perf_slot, 1000000) {
   env.log.info("slot job: 273 PRBs, 8x8, 256-QAM, S = 12, two occasions");
   env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
   run_job(env, spec, "slot job");
-  const uint32_t job_cycles = env.jobs.back().record[5];
-  const uint32_t perf_cycles = env.read(kRegPerfCycles);
-  const uint32_t qr = env.read(kRegPerfQrBusy);
-  const uint32_t eq = env.read(kRegPerfEqBusy);
-  const double qr_share = job_cycles ? 100.0 * qr / job_cycles : 0.0;
-  const double eq_share = job_cycles ? 100.0 * eq / job_cycles : 0.0;
-  env.log.info(fmt("perf: job cycles %u (limit 184000), PERF_CYCLES %u", job_cycles, perf_cycles));
-  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), limit 85%%", qr,
-                   qr_share, eq, eq_share));
-  if (job_cycles == 0 || job_cycles > 184000) {
-    env.log.error(fmt("slot job took %u cycles, limit 184000", job_cycles));
-  }
-  if (qr_share < 85.0 || eq_share < 85.0) {
-    env.log.error(fmt("busy below 85%%: QR %.1f%%, EQ %.1f%%", qr_share, eq_share));
-  }
+  check_slot_perf(env, "slot job");
 }
 
 // AXI errors, abort, flush and soft reset
@@ -1095,13 +1072,7 @@ TB_TEST(soft_reset_mid_job, 4000000) {
     env.log.info("the soft reset finished before a push could be tried");
   }
   env.wait_all(kJobTimeout, "soft reset records");
-  const uint64_t deadline = env.cycle() + env.scaled(kJobTimeout);
-  while (env.read(kRegStatus) & OYX_STATUS_SOFT_RESET_ACTIVE) {
-    if (env.cycle() > deadline) {
-      env.log.error("STATUS.SOFT_RESET_ACTIVE never cleared");
-      throw TestAbort();
-    }
-  }
+  wait_soft_reset_done(env);
   env.expect_reg(kRegIrqStatus, kIrqSoftResetDone, "IRQ_STATUS after the soft reset",
                  kIrqSoftResetDone);
   env.run(2);
@@ -1131,13 +1102,7 @@ TB_TEST(reset_mid_job, 2000000) {
     env.log.error("the job never started writing");
     return;
   }
-  env.set_reset(true);
-  env.run(4);
-  env.set_reset(false);
-  while (env.in_reset()) {
-    env.tick();
-  }
-  env.forget_pending();
+  pulse_reset(env, 4);
   env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
   check_reset_values(env, "after a reset in mid-job");
   env.log.info("running the next job");

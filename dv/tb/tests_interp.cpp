@@ -35,12 +35,6 @@ const char* pattern_name(Pattern pattern) {
   }
 }
 
-int random_qm(Env& env) { return 2 * static_cast<int>(env.rng.range(1, 4)); }
-
-int random_start(Env& env, int count) {
-  return static_cast<int>(env.rng.below(static_cast<uint64_t>(kNumPrb - count + 1)));
-}
-
 // Linear weights for DMRS at slot symbols dmrs0 and dmrs1, data on every other symbol
 void slot_weights(JobSpec& spec, int dmrs0, int dmrs1) {
   int sym = 0;
@@ -92,20 +86,6 @@ JobSpec interp_shape(Env& env, int m, int n, int qm, int s, int prb_start, int p
   spec.interp = true;
   spec.split = static_cast<int>(env.rng.below(16));
   return spec;
-}
-
-// Place, add and push one job, keeping a free entry for the next
-int push_job(Env& env, JobSpec spec) {
-  if (spec.h_base == 0) {
-    place(spec, env.next_window(), env.rng);
-  }
-  while (env.pending() >= kQueueEntries - 1) {
-    env.poll();
-  }
-  const int job = env.add_job(spec);
-  env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
-  env.push(job);
-  return job;
 }
 
 // Check the encoding against the example of the interface specification
@@ -321,10 +301,7 @@ TB_TEST(interp_mix, 60000000) {
           weight = static_cast<int>(env.rng.below(256));
         }
       }
-      const double size = env.rng.uniform();
-      spec.prb_count = static_cast<int>(size < 0.7   ? env.rng.range(1, 6)
-                                        : size < 0.9 ? env.rng.range(7, 20)
-                                                     : env.rng.range(21, 40));
+      spec.prb_count = random_prb_count(env);
       spec.prb_start = random_start(env, spec.prb_count);
       spec.snr_db = static_cast<double>(env.rng.range(0, 30));
       spec.level_shift = static_cast<int>(env.rng.below(5));
@@ -340,9 +317,7 @@ TB_TEST(interp_mix, 60000000) {
       specs.push_back(spec);
     }
   }
-  for (size_t index = specs.size() - 1; index > 0; --index) {
-    std::swap(specs[index], specs[env.rng.below(index + 1)]);
-  }
+  env.rng.shuffle(specs);
   int interp = 0;
   int irc = 0;
   for (const JobSpec& spec : specs) {
@@ -364,21 +339,7 @@ TB_TEST(perf_slot_interp, 1000000) {
   env.log.info("INTERP slot job: 273 PRBs, 8x8, 256-QAM, S = 12, DMRS at symbols 2 and 11");
   env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
   run_job_list(env, {spec}, "INTERP slot job");
-  const uint32_t job_cycles = env.jobs.back().record[5];
-  const uint32_t perf_cycles = env.read(kRegPerfCycles);
-  const uint32_t qr = env.read(kRegPerfQrBusy);
-  const uint32_t eq = env.read(kRegPerfEqBusy);
-  const double qr_share = job_cycles ? 100.0 * qr / job_cycles : 0.0;
-  const double eq_share = job_cycles ? 100.0 * eq / job_cycles : 0.0;
-  env.log.info(fmt("perf: job cycles %u (limit 184000), PERF_CYCLES %u", job_cycles, perf_cycles));
-  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), limit 85%%", qr,
-                   qr_share, eq, eq_share));
-  if (job_cycles == 0 || job_cycles > 184000) {
-    env.log.error(fmt("INTERP slot job took %u cycles, limit 184000", job_cycles));
-  }
-  if (qr_share < 85.0 || eq_share < 85.0) {
-    env.log.error(fmt("busy below 85%%: QR %.1f%%, EQ %.1f%%", qr_share, eq_share));
-  }
+  check_slot_perf(env, "INTERP slot job");
 }
 
 // Window of 20 words: any write order, words kept after a push
@@ -397,9 +358,7 @@ std::vector<int> shuffled_words(Env& env) {
   for (int word = 0; word < kDescWords; ++word) {
     words.push_back(word);
   }
-  for (size_t index = words.size() - 1; index > 0; --index) {
-    std::swap(words[index], words[env.rng.below(index + 1)]);
-  }
+  env.rng.shuffle(words);
   return words;
 }
 

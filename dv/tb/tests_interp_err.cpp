@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <cmath>
-#include <map>
 #include <memory>
 
 #include "scenario.h"
@@ -13,14 +12,7 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kTimeout = kScenarioJobTimeout;
-constexpr uint32_t kWindowMask = 0xFF000000u;
 constexpr int kUnitWeight = 128;
-
-int random_qm(Env& env) { return 2 * static_cast<int>(env.rng.range(1, 4)); }
-
-int random_start(Env& env, int count) {
-  return static_cast<int>(env.rng.below(static_cast<uint64_t>(kNumPrb - count + 1)));
-}
 
 enum class Weights { kDmrs, kStep, kRandom, kConstant };
 
@@ -94,21 +86,6 @@ JobSpec interp_shape(Env& env, int m, int n, int qm, int s, int prb_start, int p
   JobSpec spec = job_shape(m, n, qm, s, prb_start, prb_count);
   make_interp(env, spec, random_kind(env));
   return spec;
-}
-
-// Place, add and push one job, keeping a free entry for the next
-int push_job(Env& env, JobSpec spec) {
-  if (spec.h_base == 0) {
-    place(spec, env.next_window(), env.rng);
-  }
-  while (env.pending() >= kQueueEntries - 1) {
-    env.poll();
-  }
-  const int job = env.add_job(spec);
-  env.log.info(fmt("push %s%s", env.jobs[job].spec.describe().c_str(),
-                   spec.interp ? " INTERP" : ""));
-  env.push(job);
-  return job;
 }
 
 // Task inputs in memory
@@ -770,6 +747,7 @@ namespace {
 
 void interp_iq_error(Env& env, uint8_t resp) {
   env.axi.profile = acceptance_profile();
+  ReadsUntilError reads(env);
   env.write(kRegCtrl, kCtrlEnable);
   JobSpec victim = job_shape(8, 8, 8, 12, 0, kNumPrb);
   make_interp(env, victim, Weights::kDmrs);
@@ -787,12 +765,9 @@ void interp_iq_error(Env& env, uint8_t resp) {
   env.push(first);
 
   JobSpec interp_behind = interp_shape(env, 4, 2, 6, 12, 10, 5);
-  push_job(env, interp_behind);
-  push_job(env, job_shape(2, 2, 4, 14, 200, 4, 7));
-  wait_for(env, [&env]() { return !env.axi.error_events.empty(); }, 250000, "the error response");
-  const uint32_t status = env.read(kRegStatus);
-  env.log.info(fmt("error response at cycle %llu, STATUS 0x%08x",
-                   static_cast<unsigned long long>(env.cycle()), status));
+  const std::vector<int> behind = {push_job(env, interp_behind),
+                                   push_job(env, job_shape(2, 2, 4, 14, 200, 4, 7))};
+  const uint32_t status = reads.wait(behind);
   if (status_jobs_active(status) < 3) {
     env.log.error("the jobs behind were not both started when the error came");
   }
@@ -823,25 +798,8 @@ std::vector<int> start_interp_pair(Env& env, int prb) {
   const int first = env.add_job(victim);
   const JobSpec placed = env.jobs[first].spec;
   const int second = add_placed(env, interp_shape(env, 4, 4, 4, 6, 100, 12));
-
-  auto reached = std::make_shared<bool>(false);
   const uint32_t mark = placed.iq_base + static_cast<uint32_t>(prb) * placed.iq_prb_stride;
-  env.axi.on_read_request = [reached, mark](uint8_t id, uint32_t addr, int len, uint64_t) {
-    if (id == kArIdIq && mark - addr < static_cast<uint32_t>(len + 1) * kBeatBytes) {
-      *reached = true;
-    }
-  };
-  env.push(first);
-  env.push(second);
-  wait_for(env, [reached]() { return *reached; }, kTimeout, fmt("IQ read of PRB %d", prb));
-  env.axi.on_read_request = nullptr;
-  const uint32_t status = env.read(kRegStatus);
-  env.log.info(fmt("IQ of PRB %d requested, STATUS 0x%08x, %llu write beats so far", prb, status,
-                   static_cast<unsigned long long>(env.axi.stats.write_beats)));
-  if (status_jobs_active(status) != 2) {
-    env.log.error("both INTERP jobs should be started when the kill comes");
-  }
-  return {first, second};
+  return push_pair_until_read(env, first, second, kArIdIq, mark, fmt("IQ of PRB %d", prb));
 }
 
 // Queue an INTERP job and a SPLIT job while disabled
@@ -860,53 +818,20 @@ std::vector<int> queue_after(Env& env) {
 TB_TEST(abort_interp_mid_job, 8000000) {
   const std::vector<int> started = start_interp_pair(env, 40);
   env.log.info("disabling, queueing an INTERP and a SPLIT job, aborting at PRB 40");
-  queue_after(env);
-  env.write(kRegCtrl, kCtrlAbort);
-  for (const int job : started) {
-    env.expect_killed(job, oyx::kStatusAborted);
-  }
-  env.wait_level(2, kTimeout, "aborted INTERP jobs");
-  env.pop_record();
-  env.pop_record();
-  env.log.info("enabling; the queued jobs must run bit-exact");
-  env.write(kRegCtrl, kCtrlEnable);
-  env.wait_all(kTimeout * 2, "jobs after the abort");
+  abort_started(env, started, queue_after(env), "aborted INTERP jobs");
   run_job_list(env, {interp_shape(env, 8, 8, 4, 1, 0, 1)}, "one-PRB INTERP job after the abort");
 }
 
 TB_TEST(soft_reset_interp_mid_job, 8000000) {
   const std::vector<int> started = start_interp_pair(env, 24);
   env.log.info("disabling, queueing an INTERP and a SPLIT job, soft reset at PRB 24");
-  const std::vector<int> queued = queue_after(env);
-  env.write(kRegCtrl, kCtrlSoftReset);
-  for (const int job : started) {
-    env.expect_killed(job, oyx::kStatusSoftReset);
-  }
-  for (const int job : queued) {
-    env.jobs[job].expected_status = oyx::kStatusFlushed;
-  }
-  env.wait_all(kTimeout, "soft reset records");
-  wait_soft_reset_done(env);
-  env.log.info("running the flushed jobs again after the soft reset");
-  std::vector<JobSpec> again;
-  for (const int job : queued) {
-    JobSpec spec = env.jobs[job].spec;
-    spec.tag = 0;
-    again.push_back(spec);
-  }
-  run_job_list(env, again, "jobs after the soft reset");
+  soft_reset_started(env, started, queue_after(env));
 }
 
 TB_TEST(reset_interp_mid_job, 8000000) {
   start_interp_pair(env, 16);
   env.log.info("rst_ni at PRB 16 of the INTERP job");
-  env.set_reset(true);
-  env.run(4);
-  env.set_reset(false);
-  while (env.in_reset()) {
-    env.tick();
-  }
-  env.forget_pending();
+  pulse_reset(env, 4);
   env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
   run_job_list(env, {interp_shape(env, 8, 8, 8, 12, 14, 4), job_shape(8, 4, 6, 12, 20, 3, 5)},
                "jobs after reset");

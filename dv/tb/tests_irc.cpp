@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <cmath>
-#include <map>
 #include <memory>
 
 #include "scenario.h"
@@ -13,32 +12,11 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kTimeout = kScenarioJobTimeout;
-constexpr uint32_t kWindowMask = 0xFF000000u;
-
-int random_qm(Env& env) { return 2 * static_cast<int>(env.rng.range(1, 4)); }
-
-int random_start(Env& env, int count) {
-  return static_cast<int>(env.rng.below(static_cast<uint64_t>(kNumPrb - count + 1)));
-}
 
 JobSpec irc_shape(int m, int n, int qm, int s, int prb_start, int prb_count, int split = 0) {
   JobSpec spec = job_shape(m, n, qm, s, prb_start, prb_count, split);
   spec.irc = true;
   return spec;
-}
-
-// Place, add and push one job, keeping a free entry for the next
-int push_job(Env& env, JobSpec spec) {
-  if (spec.h_base == 0) {
-    place(spec, env.next_window(), env.rng);
-  }
-  while (env.pending() >= kQueueEntries - 1) {
-    env.poll();
-  }
-  const int job = env.add_job(spec);
-  env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
-  env.push(job);
-  return job;
 }
 
 // PRBs of a job that the model whitened by the diagonal and that floored a pivot
@@ -193,9 +171,7 @@ TB_TEST(mix_irc_random, 20000000) {
     draw_job(env, spec, count < 8 ? count < 4 : env.rng.chance(0.5));
     specs.push_back(spec);
   }
-  for (size_t index = specs.size() - 1; index > 0; --index) {
-    std::swap(specs[index], specs[env.rng.below(index + 1)]);
-  }
+  env.rng.shuffle(specs);
   run_job_list(env, specs, "random MMSE and IRC mix");
 }
 
@@ -205,11 +181,7 @@ TB_TEST(shapes_all_irc, 20000000) {
   std::vector<JobSpec> specs;
   for (int m = 1; m <= 8; ++m) {
     for (int n = 1; n <= m; ++n) {
-      const int symbols = static_cast<int>(env.rng.range(1, 2));
-      const int count = static_cast<int>(env.rng.range(1, 2));
-      const int split = symbols == 2 && env.rng.chance(0.5) ? 1 : 0;
-      JobSpec spec =
-          irc_shape(m, n, random_qm(env), symbols, random_start(env, count), count, split);
+      JobSpec spec = short_job(env, m, n);
       random_irc(spec, env.rng);
       spec.snr_db = static_cast<double>(env.rng.range(5, 30));
       spec.level_shift = 1 + static_cast<int>(env.rng.below(3));
@@ -242,21 +214,7 @@ TB_TEST(perf_slot_irc, 1000000) {
   env.log.info("IRC slot job: 273 PRBs, 8x8, 256-QAM, S = 12, two occasions");
   env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
   run_job_list(env, {spec}, "IRC slot job");
-  const uint32_t job_cycles = env.jobs.back().record[5];
-  const uint32_t perf_cycles = env.read(kRegPerfCycles);
-  const uint32_t qr = env.read(kRegPerfQrBusy);
-  const uint32_t eq = env.read(kRegPerfEqBusy);
-  const double qr_share = job_cycles ? 100.0 * qr / job_cycles : 0.0;
-  const double eq_share = job_cycles ? 100.0 * eq / job_cycles : 0.0;
-  env.log.info(fmt("perf: job cycles %u (limit 184000), PERF_CYCLES %u", job_cycles, perf_cycles));
-  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), limit 85%%", qr,
-                   qr_share, eq, eq_share));
-  if (job_cycles == 0 || job_cycles > 184000) {
-    env.log.error(fmt("IRC slot job took %u cycles, limit 184000", job_cycles));
-  }
-  if (qr_share < 85.0 || eq_share < 85.0) {
-    env.log.error(fmt("busy below 85%%: QR %.1f%%, EQ %.1f%%", qr_share, eq_share));
-  }
+  check_slot_perf(env, "IRC slot job");
 }
 
 // Corner covariances, each job followed by an ordinary IRC job of its shape
@@ -609,13 +567,7 @@ TB_TEST(invalid_irc_descriptor, 4000000) {
 namespace {
 
 void irc_slot_error(Env& env, bool covariance, uint8_t resp) {
-  auto reads = std::make_shared<std::map<uint32_t, int>>();
-  auto error_cycle = std::make_shared<uint64_t>(0);
-  env.axi.on_read_request = [reads, error_cycle](uint8_t, uint32_t addr, int, uint64_t) {
-    if (*error_cycle == 0) {
-      ++(*reads)[addr & kWindowMask];
-    }
-  };
+  ReadsUntilError reads(env);
   env.write(kRegCtrl, kCtrlEnable);
 
   JobSpec victim = irc_shape(8, 8, 8, 12, 0, kNumPrb, 6);
@@ -644,16 +596,7 @@ void irc_slot_error(Env& env, bool covariance, uint8_t resp) {
   irc_behind.occasion1_gain_db = -12.0;
   const std::vector<int> behind = {push_job(env, irc_behind),
                                    push_job(env, job_shape(2, 2, 4, 14, 200, 4))};
-  wait_for(env, [&env]() { return !env.axi.error_events.empty(); }, 250000, "the error response");
-  *error_cycle = env.cycle();
-  const uint32_t status = env.read(kRegStatus);
-  int behind_reads = 0;
-  for (const int job : behind) {
-    behind_reads += (*reads)[env.jobs[job].spec.h_base & kWindowMask];
-  }
-  env.log.info(fmt("error response at cycle %llu, STATUS 0x%08x, %d read bursts of the jobs "
-                   "behind issued",
-                   static_cast<unsigned long long>(*error_cycle), status, behind_reads));
+  const uint32_t status = reads.wait(behind);
   if (status_jobs_active(status) < 3) {
     env.log.error("the IRC and MMSE jobs were not both started behind the slot job");
   }
@@ -692,25 +635,9 @@ std::vector<int> start_irc_pair(Env& env, int prb) {
   JobSpec next = irc_shape(4, 4, 4, 6, 100, 12, 3);
   random_irc(next, env.rng);
   const int second = add_placed(env, next);
-
-  auto reached = std::make_shared<bool>(false);
   const uint32_t mark = placed.noise_base + static_cast<uint32_t>(prb) * placed.noise_prb_stride;
-  env.axi.on_read_request = [reached, mark](uint8_t id, uint32_t addr, int len, uint64_t) {
-    if (id == kArIdHn && mark - addr < static_cast<uint32_t>(len + 1) * kBeatBytes) {
-      *reached = true;
-    }
-  };
-  env.push(first);
-  env.push(second);
-  wait_for(env, [reached]() { return *reached; }, kTimeout, fmt("covariance read of PRB %d", prb));
-  env.axi.on_read_request = nullptr;
-  const uint32_t status = env.read(kRegStatus);
-  env.log.info(fmt("covariance of PRB %d requested, STATUS 0x%08x, %llu write beats so far", prb,
-                   status, static_cast<unsigned long long>(env.axi.stats.write_beats)));
-  if (status_jobs_active(status) != 2) {
-    env.log.error("both IRC jobs should be started when the kill comes");
-  }
-  return {first, second};
+  return push_pair_until_read(env, first, second, kArIdHn, mark,
+                              fmt("covariance of PRB %d", prb));
 }
 
 // Queue an IRC job and an MMSE job while disabled
@@ -731,17 +658,7 @@ std::vector<int> queue_after(Env& env) {
 TB_TEST(abort_irc_mid_job, 8000000) {
   const std::vector<int> started = start_irc_pair(env, 40);
   env.log.info("disabling, queueing an IRC and an MMSE job, aborting at PRB 40");
-  queue_after(env);
-  env.write(kRegCtrl, kCtrlAbort);
-  for (const int job : started) {
-    env.expect_killed(job, oyx::kStatusAborted);
-  }
-  env.wait_level(2, kTimeout, "aborted IRC jobs");
-  env.pop_record();
-  env.pop_record();
-  env.log.info("enabling; the queued jobs must run bit-exact");
-  env.write(kRegCtrl, kCtrlEnable);
-  env.wait_all(kTimeout * 2, "jobs after the abort");
+  abort_started(env, started, queue_after(env), "aborted IRC jobs");
   JobSpec last = irc_shape(8, 8, 4, 4, 0, 6, 2);
   random_irc(last, env.rng);
   run_job_list(env, {last}, "IRC job after the abort");
@@ -750,36 +667,13 @@ TB_TEST(abort_irc_mid_job, 8000000) {
 TB_TEST(soft_reset_irc_mid_job, 8000000) {
   const std::vector<int> started = start_irc_pair(env, 24);
   env.log.info("disabling, queueing an IRC and an MMSE job, soft reset at PRB 24");
-  const std::vector<int> queued = queue_after(env);
-  env.write(kRegCtrl, kCtrlSoftReset);
-  for (const int job : started) {
-    env.expect_killed(job, oyx::kStatusSoftReset);
-  }
-  for (const int job : queued) {
-    env.jobs[job].expected_status = oyx::kStatusFlushed;
-  }
-  env.wait_all(kTimeout, "soft reset records");
-  wait_soft_reset_done(env);
-  env.log.info("running the flushed jobs again after the soft reset");
-  std::vector<JobSpec> again;
-  for (const int job : queued) {
-    JobSpec spec = env.jobs[job].spec;
-    spec.tag = 0;
-    again.push_back(spec);
-  }
-  run_job_list(env, again, "jobs after the soft reset");
+  soft_reset_started(env, started, queue_after(env));
 }
 
 TB_TEST(reset_irc_mid_job, 8000000) {
   start_irc_pair(env, 16);
   env.log.info("rst_ni at PRB 16 of the IRC job");
-  env.set_reset(true);
-  env.run(4);
-  env.set_reset(false);
-  while (env.in_reset()) {
-    env.tick();
-  }
-  env.forget_pending();
+  pulse_reset(env, 4);
   env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
   JobSpec irc = irc_shape(8, 8, 8, 12, 14, 4, 6);
   random_irc(irc, env.rng);

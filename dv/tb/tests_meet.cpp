@@ -11,7 +11,6 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kTimeout = kScenarioJobTimeout;
-constexpr uint32_t kWindowMask = 0xFF000000u;
 
 int record_status(const Job& job) { return static_cast<int>((job.record[0] >> 16) & 0xF); }
 

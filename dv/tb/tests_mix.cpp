@@ -1,8 +1,6 @@
 // Top-level tests of corner channels, errors in a slot job and random job mixes
 
 #include <algorithm>
-#include <map>
-#include <memory>
 
 #include "scenario.h"
 #include "tests.h"
@@ -12,29 +10,8 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kTimeout = kScenarioJobTimeout;
-constexpr uint32_t kWindowMask = 0xFF000000u;
 
 int tasks_of(const JobSpec& spec) { return spec.prb_count * (spec.two_occ ? 2 : 1); }
-
-// Place, add and push one job, keeping a free entry for the next
-int push_job(Env& env, JobSpec spec) {
-  if (spec.h_base == 0) {
-    place(spec, env.next_window(), env.rng);
-  }
-  while (env.pending() >= kQueueEntries - 1) {
-    env.poll();
-  }
-  const int job = env.add_job(spec);
-  env.log.info(fmt("push %s", env.jobs[job].spec.describe().c_str()));
-  env.push(job);
-  return job;
-}
-
-int random_qm(Env& env) { return 2 * static_cast<int>(env.rng.range(1, 4)); }
-
-int random_start(Env& env, int count) {
-  return static_cast<int>(env.rng.below(static_cast<uint64_t>(kNumPrb - count + 1)));
-}
 
 // Draw everything but the shape of a job of the random mix
 void draw_mix_job(Env& env, JobSpec& spec) {
@@ -42,10 +19,7 @@ void draw_mix_job(Env& env, JobSpec& spec) {
   spec.s = static_cast<int>(env.rng.range(1, 14));
   spec.two_occ = spec.s > 1 && env.rng.chance(0.5);
   spec.split = spec.two_occ ? static_cast<int>(env.rng.range(1, spec.s - 1)) : 0;
-  const double size = env.rng.uniform();
-  spec.prb_count = static_cast<int>(size < 0.7   ? env.rng.range(1, 6)
-                                    : size < 0.9 ? env.rng.range(7, 20)
-                                                 : env.rng.range(21, 40));
+  spec.prb_count = random_prb_count(env);
   spec.prb_start = random_start(env, spec.prb_count);
   spec.snr_db = static_cast<double>(env.rng.range(0, 30));
   spec.zero_noise = env.rng.chance(0.1);
@@ -147,13 +121,7 @@ namespace {
 enum class SlotError { kHRead, kLlrWrite, kLastSinrWrite };
 
 void slot_error_case(Env& env, SlotError site) {
-  auto reads = std::make_shared<std::map<uint32_t, int>>();
-  auto error_cycle = std::make_shared<uint64_t>(0);
-  env.axi.on_read_request = [reads, error_cycle](uint8_t, uint32_t addr, int, uint64_t) {
-    if (*error_cycle == 0) {
-      ++(*reads)[addr & kWindowMask];
-    }
-  };
+  ReadsUntilError reads(env);
   env.write(kRegCtrl, kCtrlEnable);
 
   JobSpec victim = job_shape(8, 8, 8, 12, 0, kNumPrb, 6);
@@ -189,20 +157,11 @@ void slot_error_case(Env& env, SlotError site) {
                               job_shape(3, 3, 2, 5, 100, 3)}) {
     behind.push_back(push_job(env, spec));
   }
-  wait_for(env, [&env]() { return !env.axi.error_events.empty(); }, 250000, "the error response");
-  *error_cycle = env.cycle();
-  const uint32_t status = env.read(kRegStatus);
-  int behind_reads = 0;
-  for (const int job : behind) {
-    behind_reads += (*reads)[env.jobs[job].spec.h_base & kWindowMask];
-  }
-  env.log.info(fmt("error response at cycle %llu, STATUS 0x%08x, %d read bursts of the jobs "
-                   "behind issued",
-                   static_cast<unsigned long long>(*error_cycle), status, behind_reads));
+  const uint32_t status = reads.wait(behind);
   if (status_jobs_active(status) < 2) {
     env.log.error("no job was started behind the slot job when the error came");
   }
-  if (site == SlotError::kLastSinrWrite && behind_reads == 0) {
+  if (site == SlotError::kLastSinrWrite && reads.behind_reads() == 0) {
     env.log.error("the job behind had no read in flight when the error came");
   }
   env.wait_all(kTimeout * 4, "slot job and the jobs behind");
@@ -230,9 +189,7 @@ TB_TEST(mix_random_jobs, 20000000) {
     draw_mix_job(env, spec);
     specs.push_back(spec);
   }
-  for (size_t index = specs.size() - 1; index > 0; --index) {
-    std::swap(specs[index], specs[env.rng.below(index + 1)]);
-  }
+  env.rng.shuffle(specs);
   run_job_list(env, specs, "random job mix");
 }
 
@@ -479,13 +436,7 @@ void random_recovery(Env& env, double irc_share, double interp_share) {
       fired = true;
       if (upset == Upset::kReset) {
         env.log.info(fmt("reset with %d descriptors due", env.pending()));
-        env.set_reset(true);
-        env.run(static_cast<uint64_t>(env.rng.range(1, 5)));
-        env.set_reset(false);
-        while (env.in_reset()) {
-          env.tick();
-        }
-        env.forget_pending();
+        pulse_reset(env, static_cast<int>(env.rng.range(1, 5)));
         env.write(kRegCtrl, kCtrlEnable);
         continue;
       }
@@ -539,11 +490,7 @@ TB_TEST(shapes_all, 20000000) {
   std::vector<JobSpec> specs;
   for (int m = 1; m <= 8; ++m) {
     for (int n = 1; n <= m; ++n) {
-      const int symbols = static_cast<int>(env.rng.range(1, 2));
-      const int count = static_cast<int>(env.rng.range(1, 2));
-      const int split = symbols == 2 && env.rng.chance(0.5) ? 1 : 0;
-      JobSpec spec = job_shape(m, n, random_qm(env), symbols, random_start(env, count), count,
-                               split);
+      JobSpec spec = short_job(env, m, n);
       spec.snr_db = static_cast<double>(env.rng.range(5, 30));
       spec.level_shift = static_cast<int>(env.rng.below(4));
       specs.push_back(spec);

@@ -11,7 +11,6 @@ namespace tb {
 namespace {
 
 constexpr uint64_t kTimeout = kScenarioJobTimeout;
-constexpr uint32_t kWindowMask = 0xFF000000u;
 
 uint32_t status_word(int desc_level, int jobs_active, int cmpl_level) {
   return static_cast<uint32_t>(desc_level) << 8 | static_cast<uint32_t>(jobs_active) << 16 |
@@ -36,24 +35,8 @@ void wait_writes(Env& env, uint64_t beats) {
 
 // Registers that a reset returns to their reset values
 void expect_reset_values(Env& env, const std::string& when) {
-  env.expect_reg(kRegCtrl, 0, when + ", CTRL");
-  env.expect_reg(kRegStatus, 0, when + ", STATUS");
-  env.expect_reg(kRegIrqStatus, 0, when + ", IRQ_STATUS");
-  env.expect_reg(kRegIrqEnable, 0, when + ", IRQ_ENABLE");
-  env.expect_reg(kRegEntries, 0, when + ", ENTRIES");
-  env.expect_reg(kRegPerfCycles, 0, when + ", PERF_CYCLES");
+  expect_control_cleared(env, when);
   env.expect_reg(kRegCmplBase, 0, when + ", CMPL0");
-}
-
-// Assert rst_ni for a few cycles and return in the first cycle after the internal reset ends
-void pulse_reset(Env& env, int cycles) {
-  env.set_reset(true);
-  env.run(static_cast<uint64_t>(cycles));
-  env.set_reset(false);
-  while (env.in_reset()) {
-    env.tick();
-  }
-  env.forget_pending();
 }
 
 }  // namespace
