@@ -88,6 +88,13 @@ def compare_layers(task, out):
     return ok, loose, worst
 
 
+def print_loose(label, loose):
+    print(f"{label}: {len(loose)} layers with x error above {ERROR_BOUND_DB:.0f} dB of Es, "
+          "not counted as failures:")
+    for line in loose:
+        print(f"  {line}")
+
+
 IRC_CORNER_SEED = 4051
 IRC_RE = 48
 
@@ -431,10 +438,7 @@ def interp_corners():
         failed = [name for name, ok in checks if not ok]
         print(f"  {'pass' if not failed else 'FAIL on ' + ', '.join(failed)}")
         failures += 1 if failed else 0
-    print(f"corners INTERP: {len(loose)} layers with x error above {ERROR_BOUND_DB:.0f} dB of Es, "
-          "not counted as failures:")
-    for line in loose:
-        print(f"  {line}")
+    print_loose("corners INTERP", loose)
     print(f"corners INTERP: {failures} PRBs failed on dead flags, the dead-layer rule or LLR signs")
     return failures
 
@@ -462,10 +466,7 @@ def main():
         print(f"  {'pass' if ok else 'FAIL'}")
         failures += 0 if ok else 1
 
-    print(f"corners: {len(loose)} layers with x error above {ERROR_BOUND_DB:.0f} dB of Es, "
-          "not counted as failures:")
-    for line in loose:
-        print(f"  {line}")
+    print_loose("corners", loose)
     print(f"corners: {failures} failed on flags, MSE (bound {MSE_BOUND}) or singular output")
 
     # Known figures must not get worse

@@ -39,14 +39,19 @@ def make_channel(rng, m, n, rho_rx=0.0, rho_tx=0.0, spread_db=0.0):
     return h
 
 
-def quantize(values):
-    """Round to 16-bit parts; returns the values and the count of clipped parts."""
+def round_parts(values, limit):
+    """Round parts to integers in -limit - 1 to limit; returns them and the count of clipped parts."""
     re = np.rint(values.real)
     im = np.rint(values.imag)
-    clipped = int(np.sum(np.abs(re) > FULL_SCALE) + np.sum(np.abs(im) > FULL_SCALE))
-    re = np.clip(re, -FULL_SCALE - 1, FULL_SCALE)
-    im = np.clip(im, -FULL_SCALE - 1, FULL_SCALE)
+    clipped = int(np.sum(np.abs(re) > limit) + np.sum(np.abs(im) > limit))
+    re = np.clip(re, -limit - 1, limit)
+    im = np.clip(im, -limit - 1, limit)
     return re + 1j * im, clipped
+
+
+def quantize(values):
+    """Round to 16-bit parts; returns the values and the count of clipped parts."""
+    return round_parts(values, FULL_SCALE)
 
 
 def make_task(rng, m, n, qm, snr_db, num_re, rho_rx=0.0, rho_tx=0.0, spread_db=0.0):
@@ -158,13 +163,7 @@ def cov_full(lower, m):
 
 def quantize_cov(r):
     """Round the lower triangle of R to signed 32-bit parts; returns it and the clipped part count."""
-    lower = cov_lower(r)
-    re = np.rint(lower.real)
-    im = np.rint(lower.imag)
-    clipped = int(np.sum(np.abs(re) > INT32_MAX) + np.sum(np.abs(im) > INT32_MAX))
-    re = np.clip(re, -INT32_MAX - 1, INT32_MAX)
-    im = np.clip(im, -INT32_MAX - 1, INT32_MAX)
-    return re + 1j * im, clipped
+    return round_parts(cov_lower(r), INT32_MAX)
 
 
 def irc(h, r):
