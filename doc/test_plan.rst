@@ -240,6 +240,19 @@ Invariants
        ``oyx_fbuf`` and ``StageReadsHeldBank`` of ``oyx_eq`` in every test,
        and ``dv/formal/job_banks.sby``
 
+IQ stream checker
+-----------------
+
+The testbench binds ``dv/tb/oyx_check_iq.sv`` to oyx_eq in every RTL build,
+so its assertions run in every top-level test. The IQ read data of oyx_dma
+has no ready. oyx_eq takes a beat in the one cycle in which
+``iq_beat_valid_i`` is high, and the read data register that both streams
+share can hold an H beat in the next cycle, so no hold time applies. The
+checker instead counts the beats taken and the credits returned on
+``iq_credit_o``, and asserts that every beat arrives with a free place in the
+IQ buffer (``IqBeatHasPlace``) and that no credit returns a beat that has not
+been taken (``IqCreditTaken``). A soft reset clears the count.
+
 Per-job bus check
 -----------------
 

@@ -21,6 +21,9 @@ MODEL_SRCS := $(MODEL_DIR)/oyx_model.cpp
 SIM_F := $(ROOT)/rtl/oyx_sim.f
 RTL_SRCS := $(wildcard $(ROOT)/rtl/*.sv $(ROOT)/rtl/*.svh $(ROOT)/rtl/*.f $(ROOT)/rtl/macros/*.sv)
 
+# Checkers bound into the design in every RTL build
+CHECK_SV := $(wildcard $(TB_DIR)/oyx_check_*.sv)
+
 RTL_BIN := $(BUILD)/rtl/oyx_tb
 MODEL_BIN := $(BUILD)/model/oyx_tb_model
 CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -I$(TB_DIR) -I$(MODEL_DIR) -I$(ROOT)/sw
@@ -54,10 +57,10 @@ LOGS := $(BUILD)/logs
 
 build: $(RTL_BIN)
 
-$(RTL_BIN): $(RTL_SRCS) $(TB_SRCS) $(TB_HDRS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS) | $(SIM_F)
-	@echo "tb: verilating rtl/oyx_sim.f with the harness"
+$(RTL_BIN): $(RTL_SRCS) $(CHECK_SV) $(TB_SRCS) $(TB_HDRS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS) | $(SIM_F)
+	@echo "tb: verilating rtl/oyx_sim.f with the harness and the checkers"
 	@mkdir -p $(BUILD)/rtl
-	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(TB_SRCS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS)
+	cd $(ROOT) && $(VERILATOR) $(VFLAGS) $(CHECK_SV) $(TB_SRCS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS)
 
 $(SIM_F):
 	@echo "tb: FAIL, rtl/oyx_sim.f is missing" >&2
@@ -115,11 +118,12 @@ COV_RUN ?= $(COV_BUILD)/runs/$(TEST)
 
 coverage-build: $(COV_BIN)
 
-$(COV_BIN): $(RTL_SRCS) $(COV_SV) $(TB_SRCS) $(TB_HDRS) $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS) | $(SIM_F)
-	@echo "tb: verilating rtl/oyx_sim.f with coverage and the cover points"
+$(COV_BIN): $(RTL_SRCS) $(COV_SV) $(CHECK_SV) $(TB_SRCS) $(TB_HDRS) $(TB_DIR)/rtl_dut.cpp \
+  $(MODEL_SRCS) | $(SIM_F)
+	@echo "tb: verilating rtl/oyx_sim.f with coverage, the cover points and the checkers"
 	@mkdir -p $(COV_BUILD)/rtl
-	cd $(ROOT) && $(VERILATOR) $(COV_VFLAGS) $(COV_SV) $(TB_SRCS) $(TB_DIR)/rtl_dut.cpp \
-	  $(MODEL_SRCS)
+	cd $(ROOT) && $(VERILATOR) $(COV_VFLAGS) $(COV_SV) $(CHECK_SV) $(TB_SRCS) \
+	  $(TB_DIR)/rtl_dut.cpp $(MODEL_SRCS)
 
 # One test on the coverage build; the counts go to $(COV_RUN)/coverage_*.dat
 coverage-run:
