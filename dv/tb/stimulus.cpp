@@ -85,6 +85,19 @@ std::vector<std::vector<double>> correlation_root(int size, double rho) {
 
 using CMat = std::vector<std::vector<Complex>>;
 
+// Saturate H to 16-bit parts in place and write it as the item of its PRB and occasion
+void write_h_item(Memory& memory, const JobSpec& spec, int prb, int occ, CMat& h) {
+  const uint32_t addr = h_item_addr(spec, prb, occ);
+  for (int row = 0; row < spec.m; ++row) {
+    for (int col = 0; col < spec.n; ++col) {
+      const int16_t re = sat16(h[row][col].real());
+      const int16_t im = sat16(h[row][col].imag());
+      h[row][col] = Complex(re, im);
+      memory.write32(addr + static_cast<uint32_t>(row * spec.n + col) * 4, pack_sample(re, im));
+    }
+  }
+}
+
 CMat draw_channel(const JobSpec& spec, Rng& rng, double variance) {
   CMat h(spec.m, std::vector<Complex>(spec.n));
   for (auto& row : h) {
@@ -219,7 +232,6 @@ JobTruth estimate_irc(Memory& memory, const JobSpec& spec, Rng& rng) {
   uint8_t spare_bits[8];
 
   for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
-    const uint32_t p = static_cast<uint32_t>(prb);
     Covariance kind = spec.covariance;
     if (kind == Covariance::kMixed) {
       static const std::vector<Covariance> kinds = {
@@ -269,17 +281,7 @@ JobTruth estimate_irc(Memory& memory, const JobSpec& spec, Rng& rng) {
         }
       }
       shape_channel(spec, rng, scaled);
-      const uint32_t h_addr =
-          spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
-      for (int row = 0; row < spec.m; ++row) {
-        for (int col = 0; col < spec.n; ++col) {
-          const int16_t re = sat16(scaled[row][col].real());
-          const int16_t im = sat16(scaled[row][col].imag());
-          scaled[row][col] = Complex(re, im);
-          memory.write32(h_addr + static_cast<uint32_t>(row * spec.n + col) * 4,
-                         pack_sample(re, im));
-        }
-      }
+      write_h_item(memory, spec, prb, occ, scaled);
       channels.push_back(scaled);
     }
 
@@ -365,14 +367,12 @@ JobTruth estimate_irc(Memory& memory, const JobSpec& spec, Rng& rng) {
         r[row][row] = rng.chance(0.3) ? 0.0 : -r[row][row];
       }
     }
-    write_covariance(memory, spec.noise_base + p * spec.noise_prb_stride, r,
-                     spec.diagonal_imag_junk, rng);
+    write_covariance(memory, noise_item_addr(spec, prb), r, spec.diagonal_imag_junk, rng);
 
     // Data symbols with interference and noise
     for (int sym = 0; sym < spec.s; ++sym) {
       const CMat hs = symbol_channel(spec, channels, sym);
-      const uint32_t iq_addr =
-          spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
+      const uint32_t iq_addr = iq_item_addr(spec, prb, sym);
       for (int re = 0; re < kRePerPrb; ++re) {
         std::vector<Complex> x(spec.n);
         for (int k = 0; k < spec.n; ++k) {
@@ -435,6 +435,20 @@ int iq_pitch(int m) {
 }
 
 int llr_block_bytes(const JobSpec& spec) { return kRePerPrb * spec.n * spec.qm; }
+
+uint32_t h_item_addr(const JobSpec& spec, int prb, int occ) {
+  return spec.h_base + static_cast<uint32_t>(prb) * spec.h_prb_stride +
+         static_cast<uint32_t>(occ) * spec.h_occ_stride;
+}
+
+uint32_t noise_item_addr(const JobSpec& spec, int prb) {
+  return spec.noise_base + static_cast<uint32_t>(prb) * spec.noise_prb_stride;
+}
+
+uint32_t iq_item_addr(const JobSpec& spec, int prb, int sym) {
+  return spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride +
+         static_cast<uint32_t>(prb) * spec.iq_prb_stride;
+}
 
 int covariance_bytes(int m) { return 4 * m * (m + 1); }
 
@@ -621,15 +635,13 @@ void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t
   const uint32_t h_bytes = static_cast<uint32_t>(spec.m * spec.n * 4);
   const uint32_t iq_bytes = static_cast<uint32_t>(kRePerPrb * iq_pitch(spec.m) * 4);
   for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
-    const uint32_t p = static_cast<uint32_t>(prb);
     for (int occ = 0; occ < occasions; ++occ) {
-      const uint32_t h_addr =
-          spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
+      const uint32_t h_addr = h_item_addr(spec, prb, occ);
       for (uint32_t offset = 0; offset < h_bytes; offset += 32) {
         visit(0, h_addr + offset, prb);
       }
     }
-    const uint32_t noise_addr = spec.noise_base + p * spec.noise_prb_stride;
+    const uint32_t noise_addr = noise_item_addr(spec, prb);
     if (spec.irc) {
       for (uint32_t offset = 0; offset < static_cast<uint32_t>(covariance_bytes(spec.m));
            offset += 32) {
@@ -639,8 +651,7 @@ void input_beats(const JobSpec& spec, const std::function<void(uint8_t, uint32_t
       visit(0, noise_addr, prb);
     }
     for (int sym = 0; sym < spec.s; ++sym) {
-      const uint32_t iq_addr =
-          spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
+      const uint32_t iq_addr = iq_item_addr(spec, prb, sym);
       for (uint32_t offset = 0; offset < iq_bytes; offset += 32) {
         visit(1, iq_addr + offset, prb);
       }
@@ -665,7 +676,6 @@ JobTruth estimate(Memory& memory, const JobSpec& spec, Rng& rng) {
                     0);
 
   for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
-    const uint32_t p = static_cast<uint32_t>(prb);
 
     // Channel of each occasion, the second correlated with the first
     std::vector<CMat> channels;
@@ -681,31 +691,20 @@ JobTruth estimate(Memory& memory, const JobSpec& spec, Rng& rng) {
       }
       CMat shaped = h;
       shape_channel(spec, rng, shaped);
-      const uint32_t h_addr =
-          spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
-      for (int row = 0; row < spec.m; ++row) {
-        for (int col = 0; col < spec.n; ++col) {
-          const int16_t re = sat16(shaped[row][col].real());
-          const int16_t im = sat16(shaped[row][col].imag());
-          shaped[row][col] = Complex(re, im);
-          memory.write32(h_addr + static_cast<uint32_t>(row * spec.n + col) * 4,
-                         pack_sample(re, im));
-        }
-      }
+      write_h_item(memory, spec, prb, occ, shaped);
       channels.push_back(shaped);
     }
 
     // Noise variance of the PRB
     const double prb_noise = noise_var * (0.5 + 1.5 * rng.uniform());
     const double programmed = spec.zero_noise ? 0.0 : std::floor(prb_noise + 0.5);
-    memory.write32(spec.noise_base + p * spec.noise_prb_stride,
+    memory.write32(noise_item_addr(spec, prb),
                    static_cast<uint32_t>(std::min(programmed, 4294967295.0)));
 
     // Data symbols
     for (int sym = 0; sym < spec.s; ++sym) {
       const CMat hs = symbol_channel(spec, channels, sym);
-      const uint32_t iq_addr =
-          spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
+      const uint32_t iq_addr = iq_item_addr(spec, prb, sym);
       for (int re = 0; re < kRePerPrb; ++re) {
         std::vector<Complex> x(spec.n);
         for (int k = 0; k < spec.n; ++k) {
@@ -790,9 +789,8 @@ namespace tb {
 
 void write_identity_covariance(Memory& memory, const JobSpec& irc, const JobSpec& mmse) {
   for (int prb = irc.prb_start; prb < irc.prb_start + irc.prb_count; ++prb) {
-    const uint32_t p = static_cast<uint32_t>(prb);
-    const uint32_t s2 = memory.read32(mmse.noise_base + p * mmse.noise_prb_stride);
-    const uint32_t addr = irc.noise_base + p * irc.noise_prb_stride;
+    const uint32_t s2 = memory.read32(noise_item_addr(mmse, prb));
+    const uint32_t addr = noise_item_addr(irc, prb);
     for (int row = 0; row < irc.m; ++row) {
       for (int col = 0; col <= row; ++col) {
         memory.write32(addr + covariance_offset(row, col), row == col ? s2 : 0);

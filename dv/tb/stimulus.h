@@ -98,6 +98,11 @@ void encode(const JobSpec& spec, uint32_t words[kDescWords]);
 JobSpec decode_words(const uint32_t words[kDescWords]);
 
 int iq_pitch(int m);
+
+// Addresses of the H item of an occasion, the noise item and the IQ item of a symbol of a PRB
+uint32_t h_item_addr(const JobSpec& spec, int prb, int occ);
+uint32_t noise_item_addr(const JobSpec& spec, int prb);
+uint32_t iq_item_addr(const JobSpec& spec, int prb, int sym);
 int llr_block_bytes(const JobSpec& spec);
 
 // Covariance item of an IRC job: entry (m, n), n <= m, real then imaginary word

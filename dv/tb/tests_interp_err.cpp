@@ -91,13 +91,7 @@ JobSpec interp_shape(Env& env, int m, int n, int qm, int s, int prb_start, int p
 // Task inputs in memory
 
 uint32_t h_addr(const JobSpec& spec, int prb, int occ, int row, int col) {
-  return spec.h_base + static_cast<uint32_t>(prb) * spec.h_prb_stride +
-         static_cast<uint32_t>(occ) * spec.h_occ_stride +
-         static_cast<uint32_t>(row * spec.n + col) * 4;
-}
-
-uint32_t noise_addr(const JobSpec& spec, int prb) {
-  return spec.noise_base + static_cast<uint32_t>(prb) * spec.noise_prb_stride;
+  return h_item_addr(spec, prb, occ) + static_cast<uint32_t>(row * spec.n + col) * 4;
 }
 
 int16_t clamp16(int64_t value) {
@@ -127,7 +121,7 @@ void write_h(Env& env, const JobSpec& spec, int prb, int occ, const oyx::Mat& h)
 
 oyx::TaskOut model_task(Env& env, const JobSpec& spec, int prb, int occ) {
   return oyx::run_task(spec.m, spec.n, spec.qm, read_h(env, spec, prb, occ),
-                       env.memory.read32(noise_addr(spec, prb)));
+                       env.memory.read32(noise_item_addr(spec, prb)));
 }
 
 // Estimate a job, let `shape` rewrite its inputs, then run the model on the result and push it
@@ -233,7 +227,7 @@ TB_TEST(interp_zero_weight_layer, 8000000) {
         const int col = static_cast<int>(env.rng.below(placed.n));
         const int occ = static_cast<int>(env.rng.below(2));
         const oyx::Mat original = read_h(env, placed, prb, occ);
-        const double noise = env.memory.read32(noise_addr(placed, prb));
+        const double noise = env.memory.read32(noise_item_addr(placed, prb));
         double power = 0.0;
         for (const auto& row : original) {
           power += static_cast<double>(row[col].re * row[col].re + row[col].im * row[col].im);
@@ -319,7 +313,7 @@ TB_TEST(interp_exponent_gap, 8000000) {
               weak[row][col] = oyx::Cplx{a + (col - row), 0};
             }
           }
-          env.memory.write32(noise_addr(placed, prb), 0);
+          env.memory.write32(noise_item_addr(placed, prb), 0);
         } else {
           for (int row = 0; row < placed.m; ++row) {
             for (int col = 0; col < placed.n; ++col) {
@@ -378,7 +372,7 @@ TB_TEST(interp_singular_task, 8000000) {
         const int occ = index % 2;
         write_h(env, placed, prb, occ,
                 oyx::Mat(placed.m, std::vector<oyx::Cplx>(placed.n, oyx::Cplx{0, 0})));
-        env.memory.write32(noise_addr(placed, prb), 0);
+        env.memory.write32(noise_item_addr(placed, prb), 0);
         if (!model_task(env, placed, prb, occ).singular ||
             model_task(env, placed, prb, 1 - occ).singular) {
           env.log.error(fmt("PRB %d: the model does not find task %d alone singular", prb, occ));

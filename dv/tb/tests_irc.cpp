@@ -385,12 +385,10 @@ std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
   const int occasions = spec.two_occ ? 2 : 1;
   const int pitch = iq_pitch(spec.m);
   for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
-    const uint32_t p = static_cast<uint32_t>(prb);
     std::vector<std::vector<oyx::LayerOut>> filters;
     std::vector<oyx::Mat> channels;
     for (int occ = 0; occ < occasions; ++occ) {
-      const uint32_t h_addr =
-          spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
+      const uint32_t h_addr = h_item_addr(spec, prb, occ);
       oyx::Mat h(spec.m, std::vector<oyx::Cplx>(spec.n));
       for (int row = 0; row < spec.m; ++row) {
         for (int col = 0; col < spec.n; ++col) {
@@ -399,7 +397,7 @@ std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
       }
       channels.push_back(h);
     }
-    const uint32_t noise_addr = spec.noise_base + p * spec.noise_prb_stride;
+    const uint32_t noise_addr = noise_item_addr(spec, prb);
     if (spec.irc) {
       oyx::Mat r(spec.m, std::vector<oyx::Cplx>(spec.m, oyx::Cplx{0, 0}));
       for (int row = 0; row < spec.m; ++row) {
@@ -421,8 +419,7 @@ std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
     }
     for (int sym = 0; sym < spec.s; ++sym) {
       const auto& layers = filters[(spec.two_occ && sym >= spec.split) ? 1 : 0];
-      const uint32_t iq_addr =
-          spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
+      const uint32_t iq_addr = iq_item_addr(spec, prb, sym);
       for (int re = 0; re < kRePerPrb; ++re) {
         std::vector<oyx::Cplx> y(spec.m);
         for (int row = 0; row < spec.m; ++row) {

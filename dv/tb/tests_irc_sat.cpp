@@ -37,7 +37,7 @@ bool at_limit(const oyx::Cplx& value) {
 // Replace the covariance of every PRB of a placed job, zero but for the listed entries
 void write_covariance(Memory& memory, const JobSpec& spec, const std::vector<Entry>& entries) {
   for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
-    const uint32_t addr = spec.noise_base + static_cast<uint32_t>(prb) * spec.noise_prb_stride;
+    const uint32_t addr = noise_item_addr(spec, prb);
     for (int row = 0; row < spec.m; ++row) {
       for (int col = 0; col <= row; ++col) {
         memory.write32(addr + covariance_offset(row, col), 0);
@@ -233,10 +233,7 @@ TB_TEST(sat_irc_fold, 4000000) {
   write_covariance(env.memory, spec, {{0, 0, static_cast<int32_t>(r[0][0].re), 0}});
   for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
     for (int occ = 0; occ < 2; ++occ) {
-      write_sample(env.memory,
-                   spec.h_base + static_cast<uint32_t>(prb) * spec.h_prb_stride +
-                       static_cast<uint32_t>(occ) * spec.h_occ_stride,
-                   h[0][0]);
+      write_sample(env.memory, h_item_addr(spec, prb, occ), h[0][0]);
     }
   }
   const int job = env.add_job(spec, false);

@@ -68,10 +68,8 @@ void write_inputs(Env& env, const DirectedJob& job) {
   const int occasions = spec.two_occ ? 2 : 1;
   const int pitch = iq_pitch(spec.m);
   for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
-    const uint32_t p = static_cast<uint32_t>(prb);
     for (int occ = 0; occ < occasions; ++occ) {
-      const uint32_t h_addr =
-          spec.h_base + p * spec.h_prb_stride + static_cast<uint32_t>(occ) * spec.h_occ_stride;
+      const uint32_t h_addr = h_item_addr(spec, prb, occ);
       for (int row = 0; row < spec.m; ++row) {
         for (int col = 0; col < spec.n; ++col) {
           env.memory.write32(h_addr + static_cast<uint32_t>(row * spec.n + col) * 4,
@@ -79,10 +77,9 @@ void write_inputs(Env& env, const DirectedJob& job) {
         }
       }
     }
-    env.memory.write32(spec.noise_base + p * spec.noise_prb_stride, job.noise(prb));
+    env.memory.write32(noise_item_addr(spec, prb), job.noise(prb));
     for (int sym = 0; sym < spec.s; ++sym) {
-      const uint32_t iq_addr =
-          spec.iq_base + static_cast<uint32_t>(sym) * spec.iq_sym_stride + p * spec.iq_prb_stride;
+      const uint32_t iq_addr = iq_item_addr(spec, prb, sym);
       for (int re = 0; re < kRePerPrb; ++re) {
         for (int row = 0; row < pitch; ++row) {
           const uint32_t addr = iq_addr + static_cast<uint32_t>(re * pitch + row) * 4;
