@@ -243,8 +243,9 @@ Invariants
 IQ stream checker
 -----------------
 
-The testbench binds ``dv/tb/oyx_check_iq.sv`` to oyx_eq in every RTL build,
-so its assertions run in every top-level test. The IQ read data of oyx_dma
+The testbench binds ``dv/tb/oyx_check_iq.sv`` to oyx_eq in the RTL builds of
+``make test`` and ``make coverage``, so its assertions run in every top-level
+test. The IQ read data of oyx_dma
 has no ready. oyx_eq takes a beat in the one cycle in which
 ``iq_beat_valid_i`` is high, and the read data register that both streams
 share can hold an H beat in the next cycle, so no hold time applies. The
