@@ -456,7 +456,7 @@ int split_occasions(Env& env, const JobSpec& placed) {
       case 1:
         write_h(env, placed, prb, 1,
                 oyx::Mat(placed.m, std::vector<oyx::Cplx>(placed.n, oyx::Cplx{0, 0})));
-        env.memory.write32(noise_addr(placed, prb), 0);
+        env.memory.write32(noise_item_addr(placed, prb), 0);
         break;
       case 2: {
         oyx::Mat h = read_h(env, placed, prb, 1);
