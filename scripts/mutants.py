@@ -189,7 +189,24 @@ def changed_lines(rel, commit):
     return numbers
 
 
-def candidates(files=None, since=None):
+def blamed_lines(rel, commits):
+    """Line numbers of a file that git blame gives to one of the commits."""
+    blame = subprocess.run(["git", "blame", "-s", "-l", "--", rel], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout
+    numbers = set()
+    for sha, number in re.findall(r"^\^?([0-9a-f]{40})\s+(\d+)\)", blame, re.M):
+        if sha in commits:
+            numbers.add(int(number))
+    return numbers
+
+
+def full_hashes(commits):
+    return {subprocess.run(["git", "rev-parse", "--verify", f"{c}^{{commit}}"], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.strip()
+            for c in commits}
+
+
+def candidates(files=None, since=None, commits=None):
     control, data = [], []
     taken = {(r["file"], int(r["line"])) for r in read_table()}
     paths = rtl_files()
@@ -202,6 +219,9 @@ def candidates(files=None, since=None):
         rel = str(path.relative_to(ROOT))
         lines = design_lines(path)
         allowed = changed_lines(rel, since) if since else None
+        if commits:
+            blamed = blamed_lines(rel, commits)
+            allowed = blamed if allowed is None else allowed & blamed
         for number, text in lines:
             if allowed is not None and number not in allowed:
                 continue
@@ -234,7 +254,8 @@ def default_test(rel):
 
 
 def draw(args):
-    control, data = candidates(args.files, args.since)
+    commits = full_hashes(args.commits) if args.commits else None
+    control, data = candidates(args.files, args.since, commits)
     print(f"mutants: {len(control)} control and {len(data)} datapath lines")
     half = args.count // 2
     picked = [(c, "control") for c in shuf(control, args.count - half, args.seed)]
@@ -401,7 +422,7 @@ def timed(row):
     return result, log, time.time() - start
 
 
-def prepare_base(rows, parallel):
+def prepare_base(rows, parallel, jobs):
     """Build every test's harness unmutated and check that each test passes."""
     base = WORK / "base"
     copy_tree(base)
@@ -412,7 +433,7 @@ def prepare_base(rows, parallel):
     compiler.chmod(0o755)
     (WORK / "logs").mkdir(parents=True, exist_ok=True)
     tests = sorted({r["test"] for r in rows if not r.get("waiver", "").startswith("equivalent")})
-    builds = sorted({commands(t, jobs=2)[0] for t in tests})
+    builds = sorted({commands(t, jobs=jobs)[0] for t in tests})
     print(f"mutants: building {len(builds)} harnesses without a fault", flush=True)
     log = WORK / "logs" / "base.log"
     log.unlink(missing_ok=True)
@@ -440,7 +461,7 @@ def run(args):
     if not rows:
         print(f"mutants: FAIL, no rows with ids {' '.join(args.ids)}")
         return 1
-    if not prepare_base(rows, args.parallel):
+    if not prepare_base(rows, args.parallel, args.jobs):
         return 1
 
     # Start the proofs and the slow top-level builds first
@@ -483,9 +504,12 @@ def main():
     p_draw.add_argument("--seed", type=int, default=1)
     p_draw.add_argument("--files", nargs="+", help="draw from these RTL files only")
     p_draw.add_argument("--since", help="draw only lines added or changed since this commit")
+    p_draw.add_argument("--commits", nargs="+",
+                        help="draw only lines that git blame gives to these commits")
     p_run = sub.add_parser("run", help="apply every row and run its test")
     p_run.add_argument("ids", nargs="*", help="row ids, all rows by default")
     p_run.add_argument("--parallel", type=int, default=PARALLEL, help="rows run at once")
+    p_run.add_argument("--jobs", type=int, default=2, help="compile jobs of each unmutated build")
     args = parser.parse_args()
     if args.command == "draw":
         draw(args)

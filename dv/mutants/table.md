@@ -9,6 +9,16 @@ that is accepted carries its reason in the waiver column. A waiver that begins
 with "equivalent" is not counted as one, because eqy must prove the mutated
 module equal to the original on every run instead.
 
+A draw can be narrowed to some lines, and still picks among them with shuf.
+Rows 52 to 57 are the lines of interference-rejection combining in oyx_job,
+drawn once by `scripts/mutants.py draw --count 6 --seed 52 --files
+rtl/oyx_job.sv rtl/oyx_job_banks.sv rtl/oyx_job_check.sv rtl/oyx_job_hn.sv
+rtl/oyx_job_iq.sv rtl/oyx_job_offset.sv rtl/oyx_job_wslot.sv --commits e86a7a2
+8f7d026`. The `--commits` option keeps only the lines that git blame gives to
+those two commits, which added the IRC bit, the covariance commands, the W
+slots and the covariance alignment check to oyx_job and let IRC pairs run one
+pair further ahead. The draw found 16 control and 27 datapath lines there.
+
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
 | 1 | rtl/oyx_job.sv | 313 | control | `if (start_job && (free_slot == slot_t'(s))) begin` | `if (start_job && (free_slot != slot_t'(s))) begin` | tb/mix_shapes | |
@@ -54,3 +64,9 @@ module equal to the original on every run instead.
 | 49 | rtl/oyx_eq_interp.sv | 200 | data | `result.weight_shift[0] = limit_shift((ExpW + 1)'(weight_top - info0.weight.exp));` | `result.weight_shift[0] = limit_shift((ExpW - 1)'(weight_top - info0.weight.exp));` | tb/interp_mix | equivalent: weight_top is the larger of the two weight exponents, so the difference is at most 31 and fits the 7 bits of the narrower cast unchanged (eqy on oyx_eq_interp) |
 | 50 | rtl/oyx_job_check.sv | 72 | control | `if (ctx_o.interp && (SymW'(s) < ctx_o.s)` | `if (ctx_o.interp \|\| (SymW'(s) < ctx_o.s)` | tb/invalid_interp_descriptor | |
 | 51 | rtl/oyx_regs_desc.sv | 110 | data | `assign fetch_high = fetch_row_q >= FirstHighRow;` | `assign fetch_high = fetch_row_q > FirstHighRow;` | tb/reg_interp_window | |
+| 52 | rtl/oyx_job.sv | 379 | control | `cmpl_q.irc_diag_count <= ctx_q[order_head.slot].irc ? irc_diag_q[order_head.slot] : '0;` | `cmpl_q.irc_diag_count <= ctx_q[order_head.slot].irc ? irc_diag_q[order_head.slot] : '1;` | tb/job_2x2_qpsk_start | |
+| 53 | rtl/oyx_job_wslot.sv | 70 | control | `taken[first] = 1'b1;` | `taken[first] = 1'b0;` | tb/irc_shape_4x4 | |
+| 54 | rtl/oyx_job_wslot.sv | 39 | control | `first     = '0;` | `first     = '1;` | tb/mix_irc_random | |
+| 55 | rtl/oyx_job_hn.sv | 313 | data | `n_cur_q <= n_cur_q + ctx.noise_prb_stride;` | `n_cur_q <= n_cur_q - ctx.noise_prb_stride;` | tb/irc_shape_4x4 | |
+| 56 | rtl/oyx_job_hn.sv | 156 | data | `assign hn_cmd_o.is_noise = !h_cmd && !irc_q;` | `assign hn_cmd_o.is_noise = !h_cmd \|\| !irc_q;` | tb/irc_shape_4x4 | |
+| 57 | rtl/oyx_job_hn.sv | 157 | data | `assign hn_cmd_o.is_cov = !h_cmd && irc_q;` | `assign hn_cmd_o.is_cov = !h_cmd \|\| irc_q;` | tb/irc_shape_4x4 | |
