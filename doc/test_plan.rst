@@ -1109,34 +1109,43 @@ assertions on checks them at full size.
 Mutants
 -------
 
-``make mutants`` applies each of the 43 rows of ``dv/mutants/table.md`` to
+``make mutants`` applies each of the 49 rows of ``dv/mutants/table.md`` to
 its own copy of the repository under ``build/mutants`` and runs the test
-that the row names, which must fail. Of the rows, 23 are in control logic
-and 20 in the datapath. 6 of them lie in oyx_wht, and rows 46 to 51 lie in
-the interpolation stage, the descriptor window and its checks. Rows 46 to 49
-were drawn with the ``--files`` and ``--since`` options of
+that the row names, which must fail. Of the rows, 26 are in control logic
+and 23 in the datapath. 6 of them lie in oyx_wht, rows 46 to 51 lie in the
+interpolation stage, the descriptor window and its checks, and rows 52 to
+57 lie in the lines of oyx_job that interference-rejection combining added.
+Rows 46 to 49 were drawn with the ``--files`` and ``--since`` options of
 ``scripts/mutants.py draw`` from ``oyx_eq_interp``, ``oyx_eq_interp_lane``
 and the lines of ``oyx_regs``, ``oyx_regs_desc`` and ``oyx_job_check`` that
 interpolation changed, and rows 50 and 51 from those lines of
 ``oyx_regs_desc`` and ``oyx_job_check`` alone, which the first draw missed.
+Rows 52 to 57 were drawn with the ``--files`` and ``--commits`` options from
+the oyx_job files, keeping only the lines that git blame gives to the two
+commits that added the IRC bit, the covariance commands, the W slots and the
+covariance alignment check. The table header gives the command.
 The tests named are ``unit/qrd``, ``unit/dma`` and the top-level tests
 ``mix_shapes``, ``job_4x4_64qam``, ``job_sinr_layout``, ``status_levels``,
 ``reg_perf_counters``, ``reg_irq_each_entry``, ``reg_interp_window``,
 ``interp_equals_split``, ``interp_mix``, ``invalid_interp_descriptor``,
-``irc_shape_4x4`` and ``interp_shapes_small``. The last two run with a cycle
-limit of ten times their normal length so that a mutant that hangs is
-stopped by the watchdog. A row whose waiver begins with "equivalent" passes
-only when eqy proves the mutated module equal to the original (rows 21 and
-49). Any other waiver accepts a survivor, and the target fails if more than
-2 rows carry one (rows 11 and 44 do). No row is left in the IRC lines of
-oyx_job, because the row drawn there went when its line was rewritten. Row
-44 (the factor of oyx_wht) is equivalent in every reachable state, but the
-eqy run of ``make mutants`` cannot prove it for a module with free inputs,
-so it carries a waiver with its reason.
+``job_2x2_qpsk_start``, ``mix_irc_random``, ``irc_shape_4x4`` and
+``interp_shapes_small``. The last two run with a cycle limit of ten times
+their normal length so that a mutant that hangs is stopped by the watchdog.
+A row whose waiver begins with "equivalent" passes only when eqy proves the
+mutated module equal to the original (rows 21 and 49). Any other waiver
+accepts a survivor, and the target fails if more than 2 rows carry one.
+Rows 11, 44 and 54 carry one, so ``make mutants`` fails. Row 44 (the factor
+of oyx_wht) is equivalent in every reachable state, but the eqy run of
+``make mutants`` cannot prove it for a module with free inputs. Row 54 (the
+W slot search of oyx_job) changes only the slot number of a W reference
+whose valid bit is low, and every unit ignores that number, so no test can
+see it.
 
-The last run of ``make mutants``, on the current RTL, ran all 43 rows in
-1,001 seconds: 39 were killed, rows 21 and 49 were proved equivalent, and
-rows 11 and 44 survived under their waivers.
+The last run of the mutant table, on the current RTL, ran all 49 rows one at a
+time (``scripts/mutants.py run --parallel 1 --jobs 1``, the script of ``make
+mutants`` with one build at once) in 2,949 seconds: 44 were killed, rows 21
+and 49 were proved equivalent, and rows 11, 44 and 54 survived under their
+waivers, so the run failed on the limit of 2 waivers.
 
 Not covered
 -----------
