@@ -491,13 +491,13 @@ current one.
      - +62.2 / +26.9 ps
      - routed, no DRC, pass
    * - oyx_qrd_lane
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - current
+     - 18,418
+     - 2,411 um2
+     - 40.4%
+     - +669 / +1,462 ps
+     - +57.9 / +28.6 ps
+     - routed, no DRC, pass
    * - oyx_filt
      - ab6a1f9
      - 32,564
@@ -523,21 +523,21 @@ current one.
      -
      - not laid out
    * - oyx_eq_mac_rest
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - current
+     - 15,191
+     - 2,225 um2
+     - 44.1%
+     - +1,034 / +1,614 ps
+     - +54.3 / +33.4 ps
+     - routed, no DRC, pass
    * - oyx_eq_mul_lo
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - current
+     - 22,632
+     - 2,738 um2
+     - 40.5%
+     - +543 / +1,393 ps
+     - +146 / +172 ps
+     - routed, no DRC, pass
    * - oyx_eq_mul_hi
      -
      -
