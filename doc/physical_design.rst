@@ -555,21 +555,21 @@ current one.
      - +67.0 / +32.0 ps
      - routed, no DRC, pass, RTL changed since
    * - oyx_pack
-     - ab6a1f9
-     - 13,849
-     - 1,821 um2
+     - current
+     - 13,682
+     - 1,810 um2
      - 41.8%
-     - +838 / +1,426 ps
-     - +31.6 / +40.2 ps
-     - routed, no DRC, pass, RTL changed since
+     - +967 / +1,448 ps
+     - +55.8 / +39.6 ps
+     - routed, no DRC, pass
    * - oyx_wht_rest
      - current
+     - 31,901 after CTS
+     - 5,646 um2
+     - 12.4%
+     - +710 ps at WC after CTS
      -
-     -
-     -
-     -
-     -
-     - ports do not fit on the die edge, fail
+     - global routing congested, fail
    * - oyx_wht_stage
      - current
      - 16,345
