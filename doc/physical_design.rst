@@ -408,15 +408,20 @@ oyx_wht_factor_rest at +176 ps, on a path that runs through the part without
 a register, from an output of the sequencer to the W store write data. The
 slack after layout is in the table of layout results.
 
-oyx_wht_rest cannot be placed. Its 14,021 ports are almost twice the 7,560
-places that two layers in each direction give on its die edge. The job
-contexts (2,344 bits) enter the part and leave it again for the staging and
-for the factor, and the MAC requests and sums between the cut modules pass
-through it, and these nets alone take about 11,000 ports. In a layout of the
-whole unit they are wires. A part that can be placed needs either another
-cut, with the staging and the factor control in the same part as the fold,
-or narrower context ports on the staging and the factor, which read only a
-few fields of each context.
+oyx_wht_rest does not route. Its 14,021 ports are almost twice the 7,560
+places that two layers in each direction give on the edge of a die at 40%
+utilization. The job contexts (2,344 bits) enter the part and leave it again
+for the staging and for the factor, and the MAC requests and sums between
+the cut modules pass through it, and these nets alone take about 11,000
+ports. In a layout of the whole unit they are wires. The first layout
+stopped at pin placement. The second, at 9% utilization (``syn/config.mk``),
+placed the ports on a die of 218 um a side and the cells and clock tree
+with +710 ps of setup slack at WC, but global routing ended with 39,017
+overflows, most of them on M6 and M7 within 45 um of the left edge, where
+the ports of the job contexts are placed. A part that routes needs either another cut, with
+the staging and the factor control in the same part as the fold, or
+narrower context ports on the staging and the factor, which read only a few
+fields of each context.
 
 Layout results
 --------------
