@@ -105,6 +105,7 @@ module oyx_job_hn
   logic iq_short;
   logic two_tasks;
   logic [1:0] pair_span;
+  wref_t [1:0] w_next;
 
   assign ctx = ctx_i[slot_q];
   assign load_ctx = ctx_i[job_slot_i];
@@ -200,7 +201,14 @@ module oyx_job_hn
       .free_i      (wslot_free_i),
       .idle_o      (wslot_idle_o)
   );
-  assign cmd_fire  = hn_cmd_valid_o && hn_cmd_ready_i;
+
+  // Zero the slot of a reference that takes no W slot, so that it does not follow the allocator
+  assign w_next[0].valid = w_need;
+  assign w_next[0].idx = w_need ? w_first : '0;
+  assign w_next[1].valid = w_need && (two_occ_q || two_tasks);
+  assign w_next[1].idx = !w_next[1].valid ? '0 : (two_occ_q ? w_first : w_second);
+
+  assign cmd_fire = hn_cmd_valid_o && hn_cmd_ready_i;
   assign pair_fire = pair_valid_o && pair_ready_i;
 
   // Step through the pair
@@ -293,10 +301,7 @@ module oyx_job_hn
       pair_span_q   <= end_killed ? 2'd0 : pair_span;
       pair_killed_q <= end_killed;
       cmd_killed_q  <= kill_i[slot_q];
-      w_q[0].valid  <= w_need;
-      w_q[0].idx    <= w_first;
-      w_q[1].valid  <= w_need && (two_occ_q || two_tasks);
-      w_q[1].idx    <= two_occ_q ? w_first : w_second;
+      w_q           <= w_next;
     end
 
     // Step addresses by strides. Both occasions of an MMSE PRB read the same noise word, and a
