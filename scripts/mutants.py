@@ -350,19 +350,54 @@ def source_files(listing):
     return files
 
 
+def module_tree(files):
+    """Modules of the source files, each with the modules it instantiates."""
+    bodies = {}
+    for f in files:
+        text = (ROOT / f).read_text()
+        for name, body in re.findall(r"^module\s+(\w+)(.*?)^endmodule", text, re.M | re.S):
+            bodies[name] = body
+    return {name: {cell for cell in re.findall(r"^\s*(\w+)\s+(?:#|\w+\s*\()", body, re.M)
+                   if cell in bodies and cell != name}
+            for name, body in bodies.items()}
+
+
+def below(tree, name):
+    """A module and every module under it."""
+    found = {name}
+    for child in tree[name]:
+        found |= below(tree, child)
+    return found
+
+
 def prove(row, target, log):
-    """Prove the mutated module equal to the original with eqy, other modules boxed."""
-    top = Path(row["file"]).stem
+    """Prove the mutated module equal to the original with eqy, other modules boxed.
+
+    A waiver that begins "equivalent in <module>:" makes the proof in that module, with
+    the mutated module, the modules under it and those on the way down to it flattened in.
+    """
+    mutated = Path(row["file"]).stem
     files = source_files("rtl/oyx_sim.f")
-    boxes = [name for f in files
-             for name in re.findall(r"^module\s+(\w+)", (ROOT / f).read_text(), re.M)
-             if name != top]
+    tree = module_tree(files)
+    context = re.match(r"equivalent in (\w+):", row.get("waiver", ""))
+    top = context.group(1) if context else mutated
+    if top not in tree or mutated not in below(tree, top):
+        with log.open("a") as out:
+            out.write(f"mutants: {mutated} is not under {top}\n")
+        return "survived"
+    inside = {name for name in below(tree, top) if mutated in below(tree, name)}
+    inside |= below(tree, mutated)
+    boxes = sorted(set(tree) - inside)
+    # Match only the ports and register outputs of a flattened proof, because the nets
+    # between them in the mutated module differ by design
+    flatten = (f"flatten\nrename -hide {top}/w:* {top}/t:*dff* %co:+[Q] {top}/w:* %i "
+               f"{top}/x:* %u %d\n" if context else "")
     sections = []
-    for side, tree in (("gold", WORK / "base"), ("gate", target)):
-        sources = " ".join(str(tree / f) for f in files)
+    for side, tree_root in (("gold", WORK / "base"), ("gate", target)):
+        sources = " ".join(str(tree_root / f) for f in files)
         boxed = " ".join(f"--blackboxed-module {name}" for name in boxes)
-        sections.append(f"[{side}]\nread_slang -DSYNTHESIS -I {tree / 'rtl'} {boxed} {sources} "
-                        f"--top {top}\nprep -top {top}\n")
+        sections.append(f"[{side}]\nread_slang -DSYNTHESIS -I {tree_root / 'rtl'} {boxed} "
+                        f"{sources} --top {top}\nprep -top {top}\n{flatten}")
     # Try SAT first and fall back to PDR, which merges the large identical partitions
     sections.append("[strategy sat]\nuse sat\ndepth 3\ntimeout 10\n")
     sections.append("[strategy pdr]\nuse sby\nengine abc pdr\n")

@@ -66,7 +66,7 @@ pair further ahead. The draw found 16 control and 27 datapath lines there.
 | 51 | rtl/oyx_regs_desc.sv | 110 | data | `assign fetch_high = fetch_row_q >= FirstHighRow;` | `assign fetch_high = fetch_row_q > FirstHighRow;` | tb/reg_interp_window | |
 | 52 | rtl/oyx_job.sv | 379 | control | `cmpl_q.irc_diag_count <= ctx_q[order_head.slot].irc ? irc_diag_q[order_head.slot] : '0;` | `cmpl_q.irc_diag_count <= ctx_q[order_head.slot].irc ? irc_diag_q[order_head.slot] : '1;` | tb/job_2x2_qpsk_start | |
 | 53 | rtl/oyx_job_wslot.sv | 70 | control | `taken[first] = 1'b1;` | `taken[first] = 1'b0;` | tb/irc_shape_4x4 | |
-| 54 | rtl/oyx_job_wslot.sv | 39 | control | `first     = '0;` | `first     = '1;` | tb/mix_irc_random | Unobservable. The mutant changes the search for the lowest free W slot only when no slot is free, and then only the slot number that a pair start without a W slot (an MMSE pair or a killed IRC pair) puts into a W reference whose valid bit is low. Every reader of a W slot number checks the valid bit first (the factor, stage and fold of oyx_wht and the slot checks of oyx_top), and aug clears the reference of a killed pair, so the number is never used. Without the mutant such a reference already carries whichever slot is lowest free, or slot 0. With the mutant, the 38 runs of the irc, irc_corner and irc_recovery groups passed with exactly the cycle counts of the unmutated design. A probe in a copy of the design found no pair that started without a W slot while every slot was held in those runs, so the suite does not reach the changed case either. |
+| 54 | rtl/oyx_job_wslot.sv | 39 | control | `first     = '0;` | `first     = '1;` | tb/mix_irc_random | equivalent in oyx_job_hn: the slot number of the mutated search reaches only the idx fields of w_q, which are loaded only when a pair starts. A pair that takes a W slot starts only while a slot is free, and then the search returns the same slot, and a pair that takes none loads slot 0 on both sides. |
 | 55 | rtl/oyx_job_hn.sv | 313 | data | `n_cur_q <= n_cur_q + ctx.noise_prb_stride;` | `n_cur_q <= n_cur_q - ctx.noise_prb_stride;` | tb/irc_shape_4x4 | |
 | 56 | rtl/oyx_job_hn.sv | 156 | data | `assign hn_cmd_o.is_noise = !h_cmd && !irc_q;` | `assign hn_cmd_o.is_noise = !h_cmd \|\| !irc_q;` | tb/irc_shape_4x4 | |
 | 57 | rtl/oyx_job_hn.sv | 157 | data | `assign hn_cmd_o.is_cov = !h_cmd && irc_q;` | `assign hn_cmd_o.is_cov = !h_cmd \|\| irc_q;` | tb/irc_shape_4x4 | |
