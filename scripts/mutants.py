@@ -385,8 +385,10 @@ def prove(row, target, log):
         with log.open("a") as out:
             out.write(f"mutants: {mutated} is not under {top}\n")
         return "survived"
-    inside = {name for name in below(tree, top) if mutated in below(tree, name)}
-    inside |= below(tree, mutated)
+    inside = {mutated}
+    if context:
+        inside = {name for name in below(tree, top) if mutated in below(tree, name)}
+        inside |= below(tree, mutated)
     boxes = sorted(set(tree) - inside)
     # Match only the ports and register outputs of a flattened proof, because the nets
     # between them in the mutated module differ by design
