@@ -79,7 +79,9 @@ Rows were drawn by `scripts/mutants.py draw`, which only appends. A row leaves
 the table only when it does not build or its line is gone. A surviving mutant
 that is accepted carries its reason in the waiver column. A waiver that begins
 with "equivalent" is not counted as one, because eqy must prove the mutated
-module equal to the original on every run instead.
+module equal to the original on every run instead. A waiver that begins with
+"equivalent in" and a module name has that proof made in the named module,
+with the mutated module flattened into it.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
@@ -378,27 +380,27 @@ def prove(row, target, log):
     """
     mutated = Path(row["file"]).stem
     files = source_files("rtl/oyx_sim.f")
-    tree = module_tree(files)
+    hierarchy = module_tree(files)
     context = re.match(r"equivalent in (\w+):", row.get("waiver", ""))
     top = context.group(1) if context else mutated
-    if top not in tree or mutated not in below(tree, top):
+    if top not in hierarchy or mutated not in below(hierarchy, top):
         with log.open("a") as out:
             out.write(f"mutants: {mutated} is not under {top}\n")
         return "survived"
     inside = {mutated}
     if context:
-        inside = {name for name in below(tree, top) if mutated in below(tree, name)}
-        inside |= below(tree, mutated)
-    boxes = sorted(set(tree) - inside)
+        inside = {name for name in below(hierarchy, top) if mutated in below(hierarchy, name)}
+        inside |= below(hierarchy, mutated)
+    boxes = sorted(set(hierarchy) - inside)
     # Match only the ports and register outputs of a flattened proof, because the nets
     # between them in the mutated module differ by design
     flatten = (f"flatten\nrename -hide {top}/w:* {top}/t:*dff* %co:+[Q] {top}/w:* %i "
                f"{top}/x:* %u %d\n" if context else "")
     sections = []
-    for side, tree_root in (("gold", WORK / "base"), ("gate", target)):
-        sources = " ".join(str(tree_root / f) for f in files)
+    for side, tree in (("gold", WORK / "base"), ("gate", target)):
+        sources = " ".join(str(tree / f) for f in files)
         boxed = " ".join(f"--blackboxed-module {name}" for name in boxes)
-        sections.append(f"[{side}]\nread_slang -DSYNTHESIS -I {tree_root / 'rtl'} {boxed} "
+        sections.append(f"[{side}]\nread_slang -DSYNTHESIS -I {tree / 'rtl'} {boxed} "
                         f"{sources} --top {top}\nprep -top {top}\n{flatten}")
     # Try SAT first and fall back to PDR, which merges the large identical partitions
     sections.append("[strategy sat]\nuse sat\ndepth 3\ntimeout 10\n")
