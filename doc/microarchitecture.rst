@@ -435,7 +435,8 @@ kill never splits them. A pair that starts alive takes a W slot for each of
 its PRBs from a free mask of eight, lowest free first, and waits while too
 few are free. The slot goes in the covariance and H commands and in w[t] of
 the pair command. A pair that starts killed, and every MMSE pair, carries no
-W slot. oyx_wht frees a slot on wslot_free_valid_o after the last fold of its
+W slot, and a W reference without a slot has its valid bit low and slot 0.
+oyx_wht frees a slot on wslot_free_valid_o after the last fold of its
 PRB, and soft reset frees all of them. The factor outcomes that oyx_wht
 reports on stat_valid_o are counted per job slot into IRC_FLOORED_COUNT and
 IRC_DIAG_COUNT, and the quiet condition of soft reset includes the idle of

@@ -1207,20 +1207,32 @@ The tests named are ``unit/qrd``, ``unit/dma`` and the top-level tests
 ``interp_shapes_small``. The last two run with a cycle limit of ten times
 their normal length so that a mutant that hangs is stopped by the watchdog.
 A row whose waiver begins with "equivalent" passes only when eqy proves the
-mutated module equal to the original (rows 21 and 49). Any other waiver
-accepts a survivor, and the target fails if more than 2 rows carry one.
-Rows 11, 44 and 54 carry one, so ``make mutants`` fails. Row 44 (the factor
-of oyx_wht) is equivalent in every reachable state, but the eqy run of
-``make mutants`` cannot prove it for a module with free inputs. Row 54 (the
-W slot search of oyx_job) changes only the slot number of a W reference
-whose valid bit is low, and every unit ignores that number, so no test can
-see it.
+mutated module equal to the original (rows 21 and 49), with every other
+module boxed. A waiver that begins "equivalent in" and names a module moves
+the proof into that module. The mutated module and the modules under it are
+then flattened into it, the other modules are boxed, and only ports and
+register outputs are matched, because the nets inside the mutated module
+differ by design. Row 54 (the W slot search of oyx_job) is proved this way in
+oyx_job_hn. Its mutant changes the search only when no slot is free, and
+oyx_job_hn loads a W reference that takes no slot with slot 0. The same proof
+fails on an oyx_job_hn that loads the search result into such a reference
+instead.
 
-The last run of the mutant table, on the current RTL, ran all 49 rows one at a
-time (``scripts/mutants.py run --parallel 1 --jobs 1``, the script of ``make
+Any other waiver accepts a survivor, and the target fails if more than 2
+rows carry one. Rows 11 and 44 carry one. Row 44 (the factor of oyx_wht) is
+equivalent in every reachable state, but the eqy run of ``make mutants``
+cannot prove it for a module with free inputs.
+
+The last full run of the mutant table ran all 49 rows one at a time
+(``scripts/mutants.py run --parallel 1 --jobs 1``, the script of ``make
 mutants`` with one build at once) in 2,949 seconds: 44 were killed, rows 21
 and 49 were proved equivalent, and rows 11, 44 and 54 survived under their
-waivers, so the run failed on the limit of 2 waivers.
+waivers, so that run failed on the limit of 2 waivers. After oyx_job_hn
+began to load slot 0 into a W reference without a slot, the same command
+ran row 54 and the rows in oyx_job_hn (2 and 55 to 57) in 384 seconds. Row
+54 was proved equivalent and the other 4 were killed. ``scripts/mutants.py
+run 49 54`` proved row 49 equivalent again. The other rows were not run again,
+so the counts of the results table come from the full run and these rows.
 
 Not covered
 -----------

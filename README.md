@@ -115,7 +115,7 @@ It runs the tests with `make --no-print-directory test`.
 | RTL branches hit | at least 90% | 99.2% | coverage |
 | Cover points | all | 143 of 143 reachable, 16 unreachable | coverage |
 | Proofs and covers | all pass | 16 of 16 | formal |
-| Mutants | killed, at most 2 waived | 49 rows, 44 killed, 2 equivalent, 3 waived (known issue) | mutants |
+| Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived (last full run, and rows 2, 49 and 54 to 57 since) | mutants |
 | Worst setup slack at WC before placement | no negative slack | +12 ps, TNS 0 | synth |
 | Standard-cell area | least area | 76,489 um2 (597,050 cells) | synth |
 | Area with the 69 register file macros | least area | 87,078 um2 | synth |
@@ -167,11 +167,6 @@ of the physical design guide gives the result of each unit and part.
 - make test runs the reduced layout sizes only on dv/unit/qrd and the 8
   tests of dv/tb/tests_reduced.txt (N up to 2). They serve layout only,
   because the slot job took about 318,000 cycles on them in hand runs.
-- make mutants fails, because 3 rows of the mutant table are waived against
-  at most 2. Row 11 only slows the output of oyx_aug, row 44 is equivalent in
-  every reachable state but eqy cannot prove it, and row 54 changes only the
-  slot number of a W reference that is not valid, which every unit ignores.
-  The table has 6 rows in oyx_wht and 6 in the IRC lines of oyx_job.
 - The formal cover of a full 16-entry queue is beyond its depth, because a
   push is copied over 10 cycles, so only simulation reaches it.
 - The 16 unreachable cover points rest on arithmetic bounds, not on a proof.
