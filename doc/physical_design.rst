@@ -601,12 +601,12 @@ current one.
      - routed, no DRC, pass
    * - oyx_wht_mac_rest
      - current
-     -
-     -
-     -
-     -
-     -
-     - routing not finished
+     - 22,140
+     - 2,790 um2
+     - 44.2%
+     - +872 / +1,313 ps
+     - +62.2 / +28.8 ps
+     - routed, no DRC, pass
    * - oyx_wht_mul_lo
      - current
      - 13,883
