@@ -121,8 +121,8 @@ its slack estimates the logic alone.
 Synthesis
 ---------
 
-The whole block synthesized flat by ``make synth`` on the current RTL, with
-filter interpolation and the reworked oyx_wht, has 597,050 standard cells on
+The whole block synthesized flat by ``make synth`` on the release 1.2 RTL,
+with filter interpolation and the reworked oyx_wht, has 597,050 standard cells on
 76,489 um2 and 69 register file macros on 10,589 um2, 87,078 um2 in all. Its
 worst setup slack at WC before placement is +12 ps (an equalizer product
 into its accumulator), and no endpoint fails, so the total negative slack is
@@ -213,6 +213,10 @@ clock with the port budgets applied to its own ports.
      - 12,327 um2
      - 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2)
      - +417 ps
+
+The current RTL differs from release 1.2 in one place that was not
+synthesized again: oyx_job_hn gives slot 0 to a W reference without a slot,
+which adds two 3-bit multiplexers to oyx_job.
 
 Not every unit was synthesized on the current RTL. oyx_qrd was synthesized
 after its lanes moved to three real multipliers per complex product, and its

@@ -152,6 +152,9 @@ of the physical design guide gives the result of each unit and part.
   oyx_rsqrt, oyx_filt, oyx_demap and oyx_pack have no layout of the current
   RTL, and lane 1 of oyx_qrd is in no part (physical design guide, section
   Layout results).
+- The synthesis figures are of the release 1.2 RTL. The current RTL also
+  gives slot 0 to a W reference without a slot in oyx_job_hn, two 3-bit
+  multiplexers that were not synthesized.
 - The layout of oyx_aug predates the INTERP bit and weights in its job
   context input. oyx_aug does not read them.
 - An exactly rank-one covariance can be whitened by its diagonal from M = 3, because
