@@ -548,13 +548,13 @@ current one.
      - +146 / +172 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_hi
-     -
-     -
-     -
-     -
-     -
-     -
-     - not laid out
+     - current
+     - 22,629
+     - 2,740 um2
+     - 40.6%
+     - +572 / +1,404 ps
+     - +127 / +160 ps
+     - routed, no DRC, pass
    * - oyx_demap
      - ab6a1f9
      - 36,810
