@@ -484,13 +484,13 @@ current one.
      - +70.5 / +38.7 ps
      - routed, no DRC, pass
    * - oyx_rsqrt
-     - 949946a
-     - 20,627
-     - 2,709 um2
-     - 40.4%
-     - +880 / +1,480 ps
-     - +57.5 / +29.6 ps
-     - routed, no DRC, pass, RTL changed since
+     - current
+     - 20,484
+     - 2,694 um2
+     - 40.2%
+     - +941 / +1,454 ps
+     - +49.0 / +25.0 ps
+     - routed, no DRC, pass
    * - oyx_qrd_rest
      - current
      - 15,498
@@ -524,13 +524,13 @@ current one.
      - +60.4 / +51.6 ps
      - routed, no DRC, pass
    * - oyx_eq_rest
+     - current
+     - 26,436 at synthesis
+     -
+     - 40%
      -
      -
-     -
-     -
-     -
-     -
-     - not laid out
+     - global routing congested, fail
    * - oyx_eq_mac_rest
      - current
      - 15,191
