@@ -525,10 +525,10 @@ current one.
      - routed, no DRC, pass
    * - oyx_eq_rest
      - current
-     - 26,436 at synthesis
-     -
-     - 40%
-     -
+     - 34,097 after CTS
+     - 6,419 um2
+     - 44.2%
+     - +684 ps at WC after CTS
      -
      - global routing congested, fail
    * - oyx_eq_mac_rest
