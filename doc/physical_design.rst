@@ -628,29 +628,25 @@ current one.
      - +184 / +193 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. Eight of the 22 rows are routed and pass on the
-current RTL: oyx_dma, oyx_qrd_rest, oyx_wht_stage, oyx_wht_factor_rest,
-oyx_wht_factor_seq, oyx_wht_mul_lo, oyx_wht_mul_hi and oyx_fbuf. The other
-rows are missing or of earlier RTL:
+``make pnr`` does not pass. 15 of the 22 rows are routed and pass on the
+current RTL: oyx_dma, oyx_rsqrt, oyx_qrd_rest, oyx_qrd_lane, oyx_fbuf,
+oyx_eq_mac_rest, oyx_eq_mul_lo, oyx_eq_mul_hi, oyx_pack and the six parts
+of oyx_wht other than oyx_wht_rest. The other rows fail or are of earlier
+RTL:
 
-* oyx_wht_rest cannot be placed, because its 14,021 ports are almost twice
-  the 7,560 places on its die edge (see Parts of the whitening unit).
-* oyx_wht_mac_rest was still in detailed routing when these results were
-  written, and has no result.
-* oyx_qrd_lane, the four oyx_eq parts, oyx_regs, oyx_job, oyx_rsqrt,
-  oyx_filt, oyx_demap and oyx_pack have no layout of the current RTL.
-  oyx_eq_rest now holds the interpolation stage (26,436 cells and 5,629
-  ports at synthesis). Layouts of oyx_pack and oyx_job on the current RTL
-  were stopped in routing and in placement, to leave the machine to the
-  parts of oyx_wht.
-* oyx_regs, oyx_job, oyx_filt, oyx_demap and oyx_pack were routed on the
-  release 1.0 RTL (commit ab6a1f9) and oyx_rsqrt on commit 949946a of the
-  release candidate. IRC has since added the W slot to oyx_job and oyx_filt,
-  record word 6 to oyx_regs and a fourth client to oyx_rsqrt (RsqClients in
-  oyx_pkg went from 3 to 4), and oyx_demap and oyx_pack take the shared item
-  header. Interpolation widened the job context and the descriptor queue.
-  oyx_rsqrt, oyx_job, oyx_pack and oyx_filt were also routed with the SDC
-  before the 100 ps was added to the minimum delay of unit inputs.
+* oyx_wht_rest does not route after two layouts (see Parts of the
+  whitening unit).
+* oyx_eq_rest, which now holds the interpolation stage (26,436 cells and
+  5,629 ports at synthesis), was placed and its clock tree built on a die of
+  125 um a side, but global routing ended with 374 overflows, most of them
+  within 10 um of the left edge, on the nets of its filter, IQ and MAC
+  ports. This is its first layout on the current RTL.
+* oyx_regs, oyx_job, oyx_filt and oyx_demap were routed on the release 1.0
+  RTL (commit ab6a1f9). IRC has since added the W slot to oyx_job and
+  oyx_filt and record word 6 to oyx_regs, oyx_demap takes the shared item
+  header, and interpolation widened the job context and the descriptor
+  queue. oyx_job and oyx_filt were also routed with the SDC before the
+  100 ps was added to the minimum delay of unit inputs.
 * oyx_aug was routed on the release 1.1 RTL (commit bb08184), whose oyx_aug
   files are those of the current RTL. Its job context input has since gained
   the INTERP bit and the 14 interpolation weights of each slot. oyx_aug does

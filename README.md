@@ -121,7 +121,7 @@ It runs the tests with `make --no-print-directory test`.
 | Area with the 69 register file macros | least area | 87,078 um2 | synth |
 | oyx_wht share of standard-cell area | at most 10% | 16.1%, 12,327 um2 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
-| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 8 of 22 on the current RTL, 7 more on earlier RTL (known issue) | pnr |
+| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 15 of 22 on the current RTL, 5 more on earlier RTL, 2 fail (known issue) | pnr |
 | Netlist leaves reset with control outputs known | pass | pass, 203 cycles, release 1.1 netlist | gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,293 cycles, release 1.1 netlist | gl-test |
 
@@ -141,17 +141,19 @@ of the physical design guide gives the result of each unit and part.
 - oyx_wht's standard-cell area is 16.1% of the block's, against at most 10%,
   and this release has no factor schedule or whitening arithmetic that meets
   it (physical design guide, section Area of the whitening unit).
-- oyx_wht_rest, one of the seven layout parts of oyx_wht, cannot be placed.
-  Its 14,021 ports are almost twice the places on its die edge, because the
-  job contexts and the MAC traffic of the other parts pass through it. It
-  needs another cut or narrower context ports (physical design guide,
-  section Parts of the whitening unit).
-- make pnr does not pass. 8 of its 22 units and parts are routed and pass on
-  the current RTL. oyx_wht_mac_rest was still routing when the results were
-  written. oyx_qrd_lane, the four oyx_eq parts, oyx_regs, oyx_job,
-  oyx_rsqrt, oyx_filt, oyx_demap and oyx_pack have no layout of the current
-  RTL, and lane 1 of oyx_qrd is in no part (physical design guide, section
-  Layout results).
+- oyx_wht_rest, one of the seven layout parts of oyx_wht, does not route.
+  The job contexts and the MAC traffic of the other parts pass through it
+  and give it 14,021 ports. Its first layout stopped at pin placement, and
+  its second, on a die of four times the area, ended global routing with 39,017
+  overflows near the edge that holds the context ports. It needs another cut
+  or narrower context ports (physical design guide, section Parts of the
+  whitening unit).
+- make pnr does not pass. 15 of its 22 units and parts are routed and pass
+  on the current RTL. oyx_eq_rest ended its first layout on the current RTL
+  with 374 global routing overflows near its port edge. oyx_regs, oyx_job,
+  oyx_filt, oyx_demap and oyx_aug have layouts of earlier RTL only, and lane
+  1 of oyx_qrd is in no part (physical design guide, section Layout
+  results).
 - The synthesis figures are of the release 1.2 RTL. The current RTL also
   gives slot 0 to a W reference without a slot in oyx_job_hn, two 3-bit
   multiplexers that were not synthesized.
