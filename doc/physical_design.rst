@@ -90,11 +90,12 @@ its first pass.
 The run with 6 threads was killed by the kernel when the machine ran out of
 memory, at 50% of the first pass, so it has no complete figure. At the same
 points it used 0.7 to 0.8 GB more than the run with 2 threads. With 2
-threads, every unit and part routed here peaked between 4.5 and 5.9 GB for
-13,000 to 18,500 cells, so two parts of about 20,000 cells fit side by side
+threads, every unit and part routed here peaked between 4.5 and 6.7 GB for
+13,000 to 22,600 cells, so two parts of about 20,000 cells fit side by side
 in 24 GB with room for a third. ``make pnr`` therefore uses 2 threads
-(``PNR_CORES=2``). Five routes of 2 threads side by side needed swap space
-on this machine.
+(``PNR_CORES=2``). Five or six routes of 2 threads side by side needed swap
+space on this machine, up to 15 GB of it, and then took 60 to 140 minutes
+each.
 
 Constraints
 -----------
