@@ -1223,16 +1223,9 @@ rows carry one. Rows 11 and 44 carry one. Row 44 (the factor of oyx_wht) is
 equivalent in every reachable state, but the eqy run of ``make mutants``
 cannot prove it for a module with free inputs.
 
-The last full run of the mutant table ran all 49 rows one at a time
-(``scripts/mutants.py run --parallel 1 --jobs 1``, the script of ``make
-mutants`` with one build at once) in 2,949 seconds: 44 were killed, rows 21
-and 49 were proved equivalent, and rows 11, 44 and 54 survived under their
-waivers, so that run failed on the limit of 2 waivers. After oyx_job_hn
-began to load slot 0 into a W reference without a slot, the same command
-ran row 54 and the rows in oyx_job_hn (2 and 55 to 57) in 384 seconds. Row
-54 was proved equivalent and the other 4 were killed. ``scripts/mutants.py
-run 49 54`` proved row 49 equivalent again. The other rows were not run again,
-so the counts of the results table come from the full run and these rows.
+``make mutants`` in ``.ci/run`` on a clean clone ran all 49 rows in 910
+seconds: 44 were killed, rows 21, 49 and 54 were proved equivalent, and
+rows 11 and 44 survived under their waivers, so the target passed.
 
 Not covered
 -----------

@@ -115,7 +115,7 @@ It runs the tests with `make --no-print-directory test`.
 | RTL branches hit | at least 90% | 99.2% | coverage |
 | Cover points | all | 143 of 143 reachable, 16 unreachable | coverage |
 | Proofs and covers | all pass | 16 of 16 | formal |
-| Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived (last full run, and rows 2, 49 and 54 to 57 since) | mutants |
+| Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived | mutants |
 | Worst setup slack at WC before placement | no negative slack | +12 ps, TNS 0 | synth |
 | Standard-cell area | least area | 76,489 um2 (597,050 cells) | synth |
 | Area with the 69 register file macros | least area | 87,078 um2 | synth |
