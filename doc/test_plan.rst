@@ -116,8 +116,8 @@ the runs at the reduced layout sizes are not counted, so the one-layer
 settings of oyx_eq and oyx_demap are among the 12 branch points that are not
 hit.
 
-The last run of ``make coverage`` ran every line of ``dv/tb/tests.txt`` as it
-stood before ``kill_write_burst_sweep`` was added, the runs listed in
+The last run of ``make coverage``, in ``.ci/run`` on a clean clone, ran
+every line of ``dv/tb/tests.txt``, the runs listed in
 ``dv/known_issues.txt`` among them, and measured the results below.
 
 .. list-table::
@@ -132,7 +132,7 @@ stood before ``kill_write_burst_sweep`` was added, the runs listed in
      - 1054 of 1059 (99.5%)
    * - Branches
      - at least 90%
-     - 1419 of 1431 (99.2%)
+     - 1423 of 1435 (99.2%)
    * - Cover points
      - every reachable point
      - 143 of 143, and none of the 16 unreachable points hit
