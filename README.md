@@ -144,8 +144,8 @@ of the physical design guide gives the result of each unit and part.
 - oyx_wht_rest, one of the seven layout parts of oyx_wht, does not route.
   The job contexts and the MAC traffic of the other parts pass through it
   and give it 14,021 ports. Its first layout stopped at pin placement, and
-  its second, on a die of four times the area, ended global routing with 39,017
-  overflows near the edge that holds the context ports. It needs another cut
+  its second, on a die of four times the area, ended global routing with
+  39,017 overflows near the edge that holds the context ports. It needs another cut
   or narrower context ports (physical design guide, section Parts of the
   whitening unit).
 - make pnr does not pass. 15 of its 22 units and parts are routed and pass
@@ -172,6 +172,9 @@ of the physical design guide gives the result of each unit and part.
 - make test runs the reduced layout sizes only on dv/unit/qrd and the 8
   tests of dv/tb/tests_reduced.txt (N up to 2). They serve layout only,
   because the slot job took about 318,000 cycles on them in hand runs.
+- Mutant rows 11 and 44 survive under waivers. Row 11 changes throughput
+  only, and row 44 is equivalent in every reachable state, which eqy cannot
+  prove on its module alone (test plan, section Mutants).
 - The formal cover of a full 16-entry queue is beyond its depth, because a
   push is copied over 10 cycles, so only simulation reaches it.
 - The 16 unreachable cover points rest on arithmetic bounds, not on a proof.
