@@ -845,7 +845,8 @@ Desc decode_desc(const uint32_t* desc, int words) {
 }
 
 bool check_desc(const uint32_t* desc, int words, const Config& config) {
-  if (config.max_m != 8 && config.max_m != kMaxAnt) {
+  if ((config.max_m != 8 && config.max_m != kMaxAnt) ||
+      (config.irc_max_m != 8 && config.irc_max_m != kMaxAnt)) {
     std::abort();
   }
   const Desc d = decode_desc(desc, words);
@@ -858,8 +859,8 @@ bool check_desc(const uint32_t* desc, int words, const Config& config) {
     return false;
   }
 
-  // IRC above 8 antennas has no arithmetic yet, so the model refuses it as invalid
-  if (d.irc && d.m > kMaxIrcAnt) {
+  // IRC above IrcMaxM is refused while the RTL refuses it
+  if (d.irc && d.m > std::min(config.max_m, config.irc_max_m)) {
     return false;
   }
   if (d.qm != 2 && d.qm != 4 && d.qm != 6 && d.qm != 8) {

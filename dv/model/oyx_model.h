@@ -15,10 +15,13 @@ struct Cplx {
 // Indexed [row][col]
 using Mat = std::vector<std::vector<Cplx>>;
 
-// Largest M of either build, largest N, and largest M of the IRC arithmetic
+// Largest M of either build and largest N
 constexpr int kMaxAnt = 16;
 constexpr int kMaxLayers = 8;
-constexpr int kMaxIrcAnt = 8;
+
+// Largest M of an IRC descriptor, IrcMaxM of the RTL. It stays 8 while the RTL refuses IRC
+// above 8 antennas, and becomes kMaxAnt when the whitening unit at MaxM = 16 is built.
+constexpr int kIrcMaxM = 8;
 constexpr int kRePerPrb = 12;
 constexpr int kMaxPrb = 273;
 constexpr int kAugFrac = 22;
@@ -155,9 +158,11 @@ LayerOut mix_layer(int m, const LayerOut& first, const LayerOut& second, int a);
 std::vector<LayerOut> mix_layers(int m, const std::vector<LayerOut>& first,
                                  const std::vector<LayerOut>& second, int a);
 
-// Build setting, the largest M that a descriptor may give (8 or 16)
+// Build setting: the largest M that a descriptor may give (8 or 16), and the largest M of an
+// IRC descriptor (8 or 16), which the build's max_m also limits
 struct Config {
   int max_m = 8;
+  int irc_max_m = kIrcMaxM;
 };
 
 // Memory and jobs
@@ -214,7 +219,8 @@ struct JobTrace {
 };
 
 // A descriptor of fewer than kDescWords words reads zero in the missing words. The M field
-// decodes 0 as 16 in both builds, and check_desc refuses M above the build's max_m.
+// decodes 0 as 16 in both builds, and check_desc refuses M above the build's max_m, and IRC
+// with M above the smaller of max_m and irc_max_m.
 Desc decode_desc(const uint32_t* desc, int words = kDescWords);
 bool check_desc(const uint32_t* desc, int words = kDescWords, const Config& config = Config{});
 int iq_pitch(int m);

@@ -195,7 +195,8 @@ int oyx_c_irc_prb(int m, int n, int qm, int tasks, const int32_t* r, const int16
                   int32_t* k_out, int32_t* prb_out, int32_t* wx_out, int32_t* g_out,
                   int32_t* exponent_out, uint32_t* report_out, uint32_t* weight_out,
                   uint32_t* mse_out, int16_t* x_out, int8_t* llr_out, int32_t* flags_out) {
-  if (m < 1 || m > oyx::kMaxIrcAnt || n < 1 || n > m || tasks < 1 || tasks > 2) {
+  if (m < 1 || m > oyx::kMaxAnt || n < 1 || n > std::min(m, oyx::kMaxLayers) || tasks < 1 ||
+      tasks > 2) {
     return -1;
   }
 
@@ -350,8 +351,7 @@ int oyx_c_interp_prb(int m, int n, int qm, int irc, const int32_t* r, uint32_t s
                      int32_t* symbol_out, int32_t* symbol_g_out, int16_t* x_out, int8_t* llr_out,
                      int32_t* flags_out) {
   if (m < 1 || m > oyx::kMaxAnt || n < 1 || n > std::min(m, oyx::kMaxLayers) || symbols < 1 ||
-      symbols > oyx::kMaxSym || num_re < 0 || (qm != 2 && qm != 4 && qm != 6 && qm != 8) ||
-      (irc != 0 && m > oyx::kMaxIrcAnt)) {
+      symbols > oyx::kMaxSym || num_re < 0 || (qm != 2 && qm != 4 && qm != 6 && qm != 8)) {
     return -1;
   }
   for (int sym = 0; sym < symbols; ++sym) {

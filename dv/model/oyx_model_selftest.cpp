@@ -411,10 +411,9 @@ DMat model_w(const oyx::FactorOut& factor) {
 }
 
 // Factor, whitening and fold against double precision on interference channels
-void test_irc_float() {
-  std::printf("IRC factor and filter on interference channels\n");
-  std::mt19937_64 rng(7);
-  const int shapes[][2] = {{1, 1}, {2, 1}, {2, 2}, {3, 3}, {4, 2}, {4, 4}, {8, 4}, {8, 8}};
+void test_irc_float(const char* title, uint64_t seed, const std::vector<std::pair<int, int>>& shapes) {
+  std::printf("%s\n", title);
+  std::mt19937_64 rng(seed);
   double worst_w = 0;
   double worst_white = 0;
   double worst_filter = 0;
@@ -425,8 +424,8 @@ void test_irc_float() {
   int not_cholesky = 0;
   int tasks = 0;
   for (const auto& shape : shapes) {
-    const int m = shape[0];
-    const int n = shape[1];
+    const int m = shape.first;
+    const int n = shape.second;
     for (int trial = 0; trial < 100; ++trial) {
       const double amplitude = 300.0 * std::pow(10.0, (trial % 5) * 0.4);
       const double snr_db = (trial % 7) * 5.0;
@@ -2124,6 +2123,156 @@ void test_wide_interp() {
   check(differ == 0, "INTERP at 0 and 128 against SPLIT, 16-antenna jobs differing", differ, 0);
 }
 
+// IRC above 8 antennas follows the IrcMaxM setting on the 16-antenna build only
+void test_wide_irc_desc() {
+  std::printf("16-antenna build: IRC descriptor rules\n");
+  const oyx::Config narrow{8};
+  const oyx::Config wide{16};
+  const oyx::Config wide_irc{16, 16};
+  int missed = 0;
+  for (const int m : {1, 8, 9, 12, 15, 16}) {
+    uint32_t desc[oyx::kDescWords];
+    wide_desc(desc, m, std::min(m, 8), 6, 3, 1, true);
+    const bool expect_narrow = m <= 8;
+    const bool expect_wide = m <= oyx::kIrcMaxM;
+    const bool got_narrow = oyx::check_desc(desc, oyx::kDescWords, narrow);
+    const bool got_wide = oyx::check_desc(desc, oyx::kDescWords, wide);
+    const bool got_wide_irc = oyx::check_desc(desc, oyx::kDescWords, wide_irc);
+    if (got_narrow != expect_narrow || got_wide != expect_wide || !got_wide_irc) {
+      std::printf("  rule not kept: IRC M %d, valid %d, %d and %d with IrcMaxM 8, %d and 16\n", m,
+                  got_narrow ? 1 : 0, got_wide ? 1 : 0, got_wide_irc ? 1 : 0, oyx::kIrcMaxM);
+      ++missed;
+    }
+  }
+  check(missed == 0, "IRC shape rules not kept", missed, 0);
+  std::printf("  IrcMaxM of the model: %d\n", oyx::kIrcMaxM);
+}
+
+// IRC jobs of 9 to 16 antennas against the task functions at the addresses of the layout
+void test_wide_irc_job() {
+  std::printf("16-antenna build: IRC jobs\n");
+  const oyx::Config wide_irc{16, 16};
+  const int shapes[][4] = {{16, 8, 8, 1}, {12, 3, 4, 2}, {9, 1, 2, 0}, {16, 5, 6, 3}};
+  const uint32_t cov_base = 0x200000u;
+  const uint32_t cov_stride = 0x460u;
+  std::mt19937_64 rng(23);
+  int wrong = 0;
+  int bad_records = 0;
+  for (const auto& shape : shapes) {
+    const int m = shape[0];
+    const int n = shape[1];
+    const int qm = shape[2];
+    const int split = shape[3];
+    const int s = 4;
+    const int occasions = split != 0 ? 2 : 1;
+    const int pitch = layout_pitch(m);
+    uint32_t desc[oyx::kDescWords];
+    wide_desc(desc, m, n, qm, s, split, true);
+    desc[7] = cov_stride;
+
+    // Interference plus noise, rank one, indefinite and zero on PRBs 7 to 10
+    std::vector<oyx::Mat> covs;
+    covs.push_back(lower_triangle(random_covariance(rng, m, 2.0e5, 3, 20.0)));
+    oyx::Mat rank_one(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
+    for (int i = 0; i < m; ++i) {
+      for (int j = 0; j <= i; ++j) {
+        rank_one[i][j].re = 1 << 24;
+      }
+    }
+    covs.push_back(rank_one);
+    oyx::Mat indefinite = diagonal_r(std::vector<int64_t>(m, 1 << 20));
+    indefinite[m - 1][m - 2].re = 2 << 20;
+    covs.push_back(indefinite);
+    covs.push_back(diagonal_r(std::vector<int64_t>(m, 0)));
+    desc[2] = 7u | (4u << 16);
+
+    TestMem mem;
+    for (uint32_t p = 0; p < 4; ++p) {
+      const uint32_t item = cov_base + (7 + p) * cov_stride;
+      for (int i = 0; i < m; ++i) {
+        for (int j = 0; j <= i; ++j) {
+          const uint32_t entry = item + static_cast<uint32_t>(i * (i + 1) / 2 + j) * 8;
+          const uint32_t parts[2] = {static_cast<uint32_t>(covs[p][i][j].re),
+                                     static_cast<uint32_t>(i == j ? 0x12345678 : covs[p][i][j].im)};
+          for (int part = 0; part < 2; ++part) {
+            for (uint32_t byte = 0; byte < 4; ++byte) {
+              mem.data[entry + 4 * part + byte] = static_cast<uint8_t>(parts[part] >> (8 * byte));
+            }
+          }
+        }
+      }
+    }
+    const TestMem input = mem;
+    TestMem refused = mem;
+    const oyx::Record rec = oyx::run_job(desc, oyx::kDescWords, mem, nullptr, wide_irc);
+    const oyx::Record default_rec = oyx::run_job(desc, oyx::kDescWords, refused, nullptr, oyx::Config{16});
+    const bool default_ok = oyx::kIrcMaxM >= m ? default_rec.status == oyx::kStatusOk
+                                               : default_rec.status == oyx::kStatusInvalidDescriptor &&
+                                                     refused.reads == 0 && refused.writes == 0;
+
+    auto word = [&](uint32_t a) {
+      uint32_t value = 0;
+      for (uint32_t byte = 0; byte < 4; ++byte) {
+        auto it = input.data.find(a + byte);
+        value |= static_cast<uint32_t>(it == input.data.end() ? fill(a + byte) : it->second) << (8 * byte);
+      }
+      return value;
+    };
+    auto sample = [&](uint32_t a) {
+      const uint32_t w = word(a);
+      return oyx::Cplx{static_cast<int16_t>(w & 0xFFFFu), static_cast<int16_t>(w >> 16)};
+    };
+    int floored = 0;
+    int diagonal = 0;
+    for (uint32_t p = 7; p < 11; ++p) {
+      const oyx::FactorOut factor = oyx::wht_factor(m, covs[p - 7]);
+      floored += factor.mode == oyx::kWhtCholesky && factor.floored ? 1 : 0;
+      diagonal += factor.mode == oyx::kWhtDiagonal ? 1 : 0;
+      std::vector<oyx::IrcTaskOut> tasks;
+      for (int o = 0; o < occasions; ++o) {
+        oyx::Mat h(m, std::vector<oyx::Cplx>(n));
+        for (int r = 0; r < m; ++r) {
+          for (int c = 0; c < n; ++c) {
+            h[r][c] = sample(0x100000u + p * 0x400u + o * 0x200u + (r * n + c) * 4);
+          }
+        }
+        tasks.push_back(oyx::run_irc_task(m, n, qm, factor, h));
+        for (int k = 0; k < n; ++k) {
+          const uint32_t a = 0x500000u + p * 0x40u + o * 16 + 2 * k;
+          wrong += static_cast<uint32_t>(mem.data[a] | (mem.data[a + 1] << 8)) != tasks.back().layers[k].report;
+        }
+      }
+      for (int sym = 0; sym < s; ++sym) {
+        const oyx::IrcTaskOut& task = tasks[occasions == 2 && sym >= split ? 1 : 0];
+        for (int re = 0; re < 12; ++re) {
+          std::vector<oyx::Cplx> y(m);
+          for (int r = 0; r < m; ++r) {
+            y[r] = sample(0x300000u + sym * 0x8000u + p * 0x400u + (re * pitch + r) * 4);
+          }
+          for (int k = 0; k < n; ++k) {
+            int8_t llr[8];
+            const oyx::LayerOut& layer = task.layers[k];
+            oyx::demap(qm, oyx::equalize(m, layer, y), layer.wm, layer.we, llr, nullptr);
+            for (int b = 0; b < qm; ++b) {
+              const uint32_t a = 0x400000u + sym * 0x4000u + p * 0x400u + re * n * qm + k * qm + b;
+              wrong += static_cast<int8_t>(mem.data[a]) != llr[b] ? 1 : 0;
+            }
+          }
+        }
+      }
+    }
+    bad_records += (rec.status == oyx::kStatusOk && rec.re_count == 4u * 12 * s &&
+                    rec.irc_floored_count == floored && rec.irc_diag_count == diagonal && diagonal >= 1 &&
+                    default_ok)
+                       ? 0
+                       : 1;
+    std::printf("  IRC %dx%d job: %d floored and %d diagonal PRBs, %d bytes written\n", m, n,
+                rec.irc_floored_count, rec.irc_diag_count, mem.writes);
+  }
+  check(wrong == 0, "16-antenna IRC job bytes differing from the task functions", wrong, 0);
+  check(bad_records == 0, "16-antenna IRC jobs with a wrong record", bad_records, 0);
+}
+
 }  // namespace
 
 int main() {
@@ -2134,7 +2283,8 @@ int main() {
   test_demap();
   test_jobs();
   test_layout();
-  test_irc_float();
+  test_irc_float("IRC factor and filter on interference channels", 7,
+                 {{1, 1}, {2, 1}, {2, 2}, {3, 3}, {4, 2}, {4, 4}, {8, 4}, {8, 8}});
   test_irc_modes();
   test_irc_limits();
   test_irc_job();
@@ -2151,6 +2301,10 @@ int main() {
   test_wide_layout();
   test_cross_build();
   test_wide_interp();
+  test_irc_float("IRC factor and filter on interference channels, 9 to 16 antennas", 19,
+                 {{9, 1}, {9, 8}, {11, 3}, {12, 6}, {13, 8}, {15, 2}, {16, 1}, {16, 4}, {16, 8}});
+  test_wide_irc_desc();
+  test_wide_irc_job();
   std::printf("selftest: %d checks, %d failed\n", g_checks, g_failures);
   return g_failures == 0 ? 0 : 1;
 }
