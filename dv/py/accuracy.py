@@ -9,6 +9,7 @@ import time
 import numpy as np
 from py3gpp import nrSymbolDemodulate
 
+import irc16
 import oyx_model
 import reference
 
@@ -288,9 +289,14 @@ def mmse_part(args):
     return misses, known_zero, lost
 
 
-def irc_part(args):
-    """IRC channels against the float IRC filter on the same quantized R."""
-    print(f"\naccuracy IRC: {args.irc_channels} PRBs of the interference channel set, seed "
+def irc_part(args, prbs=None, label="accuracy IRC"):
+    """IRC channels against the float IRC filter on the same quantized R.
+
+    prbs replaces the 8-antenna interference set, for the 16-antenna build.
+    """
+    if prbs is None:
+        prbs = reference.interference_set(args.irc_channels, RE_PER_CHANNEL, args.irc_seed)
+    print(f"\n{label}: {args.irc_channels} PRBs of the interference channel set, seed "
           f"{args.irc_seed}, {RE_PER_CHANNEL} REs per task")
     start = time.monotonic()
     misses = []
@@ -317,7 +323,7 @@ def irc_part(args):
     def group(name, err):
         groups.setdefault(name, []).append(err.reshape(-1))
 
-    for index, prb in reference.interference_set(args.irc_channels, RE_PER_CHANNEL, args.irc_seed):
+    for index, prb in prbs:
         m, n, qm = prb["m"], prb["n"], prb["qm"]
         out = oyx_model.run_irc_prb(prb["r"], prb["h"], qm, prb["y"])
         r = reference.cov_full(prb["r"], m)
@@ -765,7 +771,7 @@ def main():
     parser.add_argument("--seed", type=int)
     parser.add_argument("--spread-channels", type=int, default=500)
     parser.add_argument("--irc-channels", type=int, default=2000)
-    parser.add_argument("--irc-seed", type=int, default=reference.IRC_SEED)
+    parser.add_argument("--irc-seed", type=int)
     parser.add_argument("--interp-channels", type=int, default=2000)
     parser.add_argument("--interp-seed", type=int)
     parser.add_argument("--parts", default="mmse,irc,interp",
@@ -775,6 +781,8 @@ def main():
     wide = args.max_m == 16
     if args.seed is None:
         args.seed = RX16_SEED if wide else 2024
+    if args.irc_seed is None:
+        args.irc_seed = irc16.IRC_RX16_SEED if wide else reference.IRC_SEED
     if args.interp_seed is None:
         args.interp_seed = reference.INTERP_RX16_SEED if wide else reference.INTERP_SEED
 
@@ -784,9 +792,10 @@ def main():
     if "mmse" in parts:
         misses, known_zero, lost = mmse_part(args)
     if "irc" in parts and wide:
-        print("\naccuracy IRC: the 16-antenna IRC set is not run, because IRC with M above 8 has no "
-              "arithmetic yet and the model refuses it: NOT RUN")
-        misses.append("IRC at 16 antennas (not run)")
+        print(f"accuracy IRC RX16: shapes with M from 9 to 16, 1 to {irc16.MAX_STREAMS} interfering "
+              "streams")
+        misses += irc_part(args, irc16.interference_set(args.irc_channels, RE_PER_CHANNEL, args.irc_seed),
+                           "accuracy IRC RX16")
     elif "irc" in parts:
         misses += irc_part(args)
     if "interp" in parts:

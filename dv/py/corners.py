@@ -223,17 +223,18 @@ def irc_corner_prbs():
     return cases
 
 
-def irc_corners():
-    """Run the IRC corners; returns the failure count."""
-    print(f"\ncorners IRC: model against float IRC at the covariance and noise floors, seed "
-          f"{IRC_CORNER_SEED}, {IRC_RE} REs per task")
+def irc_corners(prbs=None, seed=IRC_CORNER_SEED, label="corners IRC"):
+    """Run the IRC corners, the 8-antenna set unless prbs are given; returns the failure count."""
+    print(f"\n{label}: model against float IRC at the covariance and noise floors, seed "
+          f"{seed}, {IRC_RE} REs per task")
     failures = 0
-    for prb in irc_corner_prbs():
+    for prb in irc_corner_prbs() if prbs is None else prbs:
         m, n, qm = prb["m"], prb["n"], prb["qm"]
         oyx_model.ranges_start()
         out = oyx_model.run_irc_prb(prb["r"], prb["h"], qm, prb["y"])
         table = oyx_model.ranges_stop()
-        covariances, mode, floored = reference.effective_covariance(prb["h"], prb["r"], m)
+        covariances, mode, floored = reference.effective_covariance(
+            prb["h"], prb["r"], m, prb.get("rounding_diagonal", False))
         known = {name: figure for _, name, figure in IRC_KNOWN_FIGURES}.get(prb["name"])
         worst = -np.inf
         checks = []
@@ -514,9 +515,10 @@ def main():
               f"bound {bound:.1f} dB: {'pass' if ok else 'FAIL, worse than known'}")
         worse += 0 if ok else 1
     if wide:
-        print("\ncorners IRC: the 16-antenna IRC corners are not run, because IRC with M above 8 has "
-              "no arithmetic yet and the model refuses it: NOT RUN")
-        failures += 1
+        import irc16
+        irc_failures = irc_corners(irc16.corner_prbs(), irc16.IRC_RX16_CORNER_SEED, "corners IRC RX16")
+        print(f"corners IRC RX16: {irc_failures} PRBs failed")
+        failures += irc_failures
     else:
         failures += irc_corners()
     failures += interp_corners(wide)

@@ -218,6 +218,43 @@ def irc_study(label, prbs):
     return failures
 
 
+def irc16_study(count):
+    """IRC ranges of the 16-antenna set at two received levels and of its corners."""
+    import irc16
+
+    def irc_set():
+        return (prb for _, prb in irc16.interference_set(count, accuracy.RE_PER_CHANNEL))
+
+    print(f"\nranges IRC: 16-antenna interference channel set, {count} PRBs, seed {irc16.IRC_RX16_SEED}")
+    failures = irc_study("IRC RX16 set, received rms 4096", irc_set())
+    failures += irc_study("IRC RX16 set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
+    failures += irc_study("IRC RX16 corners", irc16.corner_prbs())
+
+    # Smallest pivot of each CHOLESKY PRB against its largest diagonal entry, both in units of 2^(-2e)
+    margins = {}
+    floored = 0
+    for prb in irc_set():
+        m = prb["m"]
+        oyx_model.ranges_start()
+        out = oyx_model.run_irc_prb(prb["r"], prb["h"], prb["qm"], prb["y"])
+        table = oyx_model.ranges_stop()
+        if out["mode"] != "CHOLESKY" or "irc_D" not in table:
+            continue
+        floored += out["irc_floored"]
+        d_max = max(int(np.real(prb["r"][reference.lower_index(i, i)])) for i in range(m)) * 4 ** out["e"]
+        margins.setdefault(m, []).append(10 * np.log10(table["irc_D"][0] / d_max))
+    print("\nIRC RX16 set: smallest pivot after the floor against the largest diagonal entry, "
+          "floor at -60.2 dB")
+    print(f"{'M':>3} {'PRBs':>6} {'min dB':>8} {'1% dB':>8} {'median dB':>10} {'within 10 dB of the floor':>26}")
+    for m in sorted(margins):
+        values = np.array(margins[m])
+        near = int(np.sum(values < -50.2))
+        print(f"{m:>3} {values.size:>6} {values.min():>8.1f} {np.percentile(values, 1):>8.1f} "
+              f"{np.median(values):>10.1f} {near:>26}")
+    print(f"CHOLESKY PRBs with a floored pivot: {floored}")
+    return failures
+
+
 def scaled_prbs(prbs, amplitude):
     """The same PRBs at another received level, requantized."""
     for prb in prbs:
@@ -461,9 +498,7 @@ def main():
         return (prb for _, prb in reference.interference_set(args.irc_prbs, accuracy.RE_PER_CHANNEL))
 
     if wide:
-        print("\nranges IRC: the 16-antenna IRC set is not run, because IRC with M above 8 has no "
-              "arithmetic yet and the model refuses it: NOT RUN")
-        irc_failures = ["IRC at 16 antennas (not run)"]
+        irc_failures = irc16_study(args.irc_prbs)
     else:
         print(f"\nranges IRC: interference channel set, {args.irc_prbs} PRBs, seed {reference.IRC_SEED}")
         irc_failures = irc_study("IRC set, received rms 4096", irc_set())

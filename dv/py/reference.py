@@ -187,12 +187,13 @@ def sqrt_irc(h, r):
     return scipy.linalg.solve_triangular(factor, g.conj().T, lower=True, trans="C").conj().T, mse
 
 
-def effective_covariance(h_list, lower, m):
+def effective_covariance(h_list, lower, m, diagonal=False):
     """Covariance that the block's limits turn R into, in float, with the PRB mode and flags.
 
     The pivot floor adds to a diagonal entry exactly what its pivot lacks, so the
     floored factor is the Cholesky factor of R plus a diagonal. The noise floor of
-    the whitened MMSE step then scales it per task.
+    the whitened MMSE step then scales it per task. diagonal=True applies the
+    diagonal rule, for a PRB that the model's rounding made indefinite.
     """
     diag = np.array([int(np.real(lower[lower_index(i, i)])) for i in range(m)])
     d_max = int(diag.max())
@@ -209,7 +210,7 @@ def effective_covariance(h_list, lower, m):
             for j in range(i):
                 factor[i, j] = (r[i, j] - factor[i, :j] @ factor[j, :j].conj()) / factor[j, j]
             pivot = np.real(r[i, i]) - np.sum(np.abs(factor[i, :i]) ** 2)
-            if pivot < -floor:
+            if pivot < -floor or diagonal:
                 mode = "DIAGONAL"
                 break
             if pivot < floor:

@@ -26,7 +26,8 @@ struct TestRegistration {
 };
 
 // Random mix with one AXI error, abort, soft reset or reset, with shares of IRC and INTERP jobs
-void random_recovery(Env& env, double irc_share, double interp_share = 0.0);
+// and M drawn from 1 to max_m
+void random_recovery(Env& env, double irc_share, double interp_share = 0.0, int max_m = 8);
 
 // Make a job interpolate between its occasions with drawn weights
 void draw_interp(Env& env, JobSpec& spec);

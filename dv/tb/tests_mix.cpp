@@ -369,7 +369,7 @@ void draw_interp_kind(Env& env, JobSpec& spec, double interp_share) {
 
 }  // namespace
 
-void random_recovery(Env& env, double irc_share, double interp_share) {
+void random_recovery(Env& env, double irc_share, double interp_share, int max_m) {
   env.write(kRegCtrl, kCtrlEnable);
 
   // Draw and place the mix
@@ -377,8 +377,8 @@ void random_recovery(Env& env, double irc_share, double interp_share) {
   std::vector<JobSpec> specs;
   for (int index = 0; index < count; ++index) {
     JobSpec spec;
-    spec.m = static_cast<int>(env.rng.range(1, 8));
-    spec.n = static_cast<int>(env.rng.range(1, spec.m));
+    spec.m = static_cast<int>(env.rng.range(1, max_m));
+    spec.n = static_cast<int>(env.rng.range(1, std::min(spec.m, 8)));
     draw_mix_job(env, spec);
     draw_kind(env, spec, irc_share);
     draw_interp_kind(env, spec, interp_share);

@@ -181,7 +181,7 @@ bool spec_valid(const DescCase& desc) {
   if (desc.n < 1 || desc.n > std::min(m, 8)) {
     return false;
   }
-  return !(desc.irc && m > 8);
+  return !(desc.irc && m > kBuildIrcMaxM);
 }
 
 }  // namespace

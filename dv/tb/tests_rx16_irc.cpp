@@ -1,0 +1,593 @@
+// Top-level IRC tests of the 16-antenna build
+
+#include <algorithm>
+#include <cmath>
+#include <memory>
+#include <set>
+
+#include "scenario.h"
+#include "tests.h"
+
+namespace tb {
+
+namespace {
+
+constexpr uint64_t kTimeout = kScenarioJobTimeout;
+constexpr int kLargestM = 16;
+constexpr int kCovBeats16 = 34;
+constexpr int kHBeats16x8 = 16;
+constexpr int kVictimMiddle = 135;
+
+bool on_stand_in(const Env& env) { return std::string(env.dut_kind()) == "model"; }
+
+// Check CONFIG and that the model setting runs IRC at 16 antennas
+void require_irc16(Env& env) {
+  check_build(env);
+  if (kBuildMaxM < kLargestM) {
+    env.log.error("this test needs the 16-antenna build (RX16=1)");
+    throw TestAbort();
+  }
+  JobSpec probe = job_shape(kLargestM, 8, 8, 2, 0, 1, 1);
+  probe.irc = true;
+  uint32_t words[kDescWords];
+  encode(probe, words);
+  if (!oyx::check_desc(words, kDescWords, build_config())) {
+    env.log.error(fmt("the model setting refuses IRC above 8 antennas (IrcMaxM %d); run with "
+                      "IRC16=1, or once the whitening unit at MaxM = 16 is built",
+                      kBuildIrcMaxM));
+    throw TestAbort();
+  }
+}
+
+JobSpec irc_shape(int m, int n, int qm, int s, int prb_start, int prb_count, int split = 0) {
+  JobSpec spec = job_shape(m, n, qm, s, prb_start, prb_count, split);
+  spec.irc = true;
+  return spec;
+}
+
+// Give an IRC job 1 to 8 interfering streams and a covariance of the drawn kind
+void draw_interference(Env& env, JobSpec& spec, Covariance covariance) {
+  spec.irc = true;
+  spec.covariance = covariance;
+  spec.interferers = static_cast<int>(env.rng.range(1, 8));
+  spec.diagonal_imag_junk = env.rng.chance(0.3);
+}
+
+// The 16x8 IRC slot job, placed
+JobSpec irc_victim(Env& env, int prb_count = kNumPrb) {
+  JobSpec spec = irc_shape(16, 8, 8, 12, 0, prb_count, 6);
+  spec.snr_db = 25;
+  spec.covariance = Covariance::kEstimated;
+  place(spec, env.next_window(), env.rng);
+  return spec;
+}
+
+// Settings that the shape tests rotate through
+struct IrcSetting {
+  int qm;
+  int s;
+  bool two_occ;
+  bool interp;
+  Covariance covariance;
+};
+
+const IrcSetting kIrcSettings[8] = {
+    {2, 1, false, false, Covariance::kExact},    {4, 12, true, false, Covariance::kEstimated},
+    {6, 14, true, true, Covariance::kExact},     {8, 12, false, false, Covariance::kEstimated},
+    {2, 14, true, true, Covariance::kEstimated}, {4, 3, false, false, Covariance::kExact},
+    {6, 12, true, false, Covariance::kExact},    {8, 14, true, true, Covariance::kEstimated},
+};
+
+JobSpec irc_shape_job(Env& env, int m, int n, const IrcSetting& setting) {
+  const int count = static_cast<int>(env.rng.range(1, 3));
+  JobSpec spec = irc_shape(m, n, setting.qm, setting.s, random_start(env, count), count);
+  if (setting.two_occ) {
+    spec.two_occ = true;
+    spec.split = static_cast<int>(env.rng.range(1, setting.s - 1));
+  }
+  if (setting.interp) {
+    draw_interp(env, spec);
+  }
+  draw_interference(env, spec, setting.covariance);
+  spec.snr_db = static_cast<double>(setting.qm == 8 ? env.rng.range(20, 30)
+                                                    : env.rng.range(0, 30));
+  spec.level_shift = static_cast<int>(env.rng.below(3));
+  spec.channel = env.rng.chance(0.3) ? Channel::kCorrelated : Channel::kRayleigh;
+  static const double gains[] = {0.0, -24.0, -12.0, 3.0};
+  spec.occasion1_gain_db = spec.two_occ ? gains[env.rng.below(4)] : 0.0;
+  if (spec.occasion1_gain_db > 0.0) {
+    spec.level_shift = std::max(spec.level_shift, 1);
+  }
+  return spec;
+}
+
+// Every N at each M of a range, each shape once in each of two rotating settings
+void run_irc_shapes(Env& env, int m_low, int m_high) {
+  require_irc16(env);
+  std::vector<JobSpec> specs;
+  for (int m = m_low; m <= m_high; ++m) {
+    for (int n = 1; n <= 8; ++n) {
+      specs.push_back(irc_shape_job(env, m, n, kIrcSettings[(m + n) % 8]));
+      specs.push_back(irc_shape_job(env, m, n, kIrcSettings[(m + n + 4) % 8]));
+    }
+  }
+  env.log.info(fmt("%zu IRC jobs, M from %d to %d and N from 1 to 8", specs.size(), m_low, m_high));
+  run_job_list(env, specs, fmt("IRC shapes at M %d to %d", m_low, m_high));
+}
+
+}  // namespace
+
+// IRC shapes with M from 9 to 16
+
+TB_TEST(rx16_irc_shapes_m9_12, 40000000) { run_irc_shapes(env, 9, 12); }
+
+TB_TEST(rx16_irc_shapes_m13_16, 40000000) { run_irc_shapes(env, 13, 16); }
+
+// IRC slot job at 16x8 under the acceptance profile
+
+TB_TEST(perf_slot_rx16_irc, 2000000) {
+  require_irc16(env);
+  env.axi.profile = acceptance_profile();
+  JobSpec spec = irc_shape(16, 8, 8, 12, 0, kNumPrb, 6);
+  spec.snr_db = 25;
+  spec.covariance = Covariance::kEstimated;
+  env.log.info("IRC slot job: 273 PRBs, 16x8, 256-QAM, S = 12, two occasions");
+  env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
+  run_job_list(env, {spec}, "16x8 IRC slot job");
+  if (on_stand_in(env)) {
+    // The stand-in has no QR engine or equalizer timing, so only the results count here
+    env.log.info(fmt("model stand-in: results checked only; the limits of 184000 cycles and 85%% "
+                     "busy apply to the RTL (record CYCLES %u)",
+                     env.jobs.back().record[5]));
+    return;
+  }
+  check_slot_perf(env, "16x8 IRC slot job");
+}
+
+// 16x8 IRC job with every read at the largest latency, then a one-PRB job of another shape
+
+TB_TEST(rx16_irc_max_latency, 8000000) {
+  require_irc16(env);
+  env.axi.profile.read_latency_min = env.axi.profile.read_latency_max;
+  env.log.info(fmt("every read answered after %d cycles", env.axi.profile.read_latency_max));
+  env.write(kRegCtrl, kCtrlEnable);
+  JobSpec wide = irc_shape(16, 8, 8, 12, 0, 24, 6);
+  wide.snr_db = 25;
+  draw_interference(env, wide, Covariance::kEstimated);
+  JobSpec one = irc_shape(9, 3, 4, 12, 200, 1, 5);
+  draw_interference(env, one, Covariance::kExact);
+  JobSpec mmse = job_shape(4, 2, 6, 14, 40, 1);
+  JobSpec again = irc_shape(16, 1, 2, 2, 100, 1, 1);
+  draw_interference(env, again, Covariance::kExact);
+  run_job_list(env, {wide, one, mmse, again, wide},
+               "16x8 IRC job, one-PRB jobs of other shapes behind it, and the 16x8 job again");
+}
+
+// Random back-to-back mix of MMSE, IRC and INTERP jobs of every shape
+
+TB_TEST(rx16_irc_mix_every_shape, 80000000) {
+  require_irc16(env);
+  std::vector<JobSpec> specs;
+  for (int m = 1; m <= kLargestM; ++m) {
+    for (int n = 1; n <= std::min(m, 8); ++n) {
+      const int s = static_cast<int>(env.rng.range(1, 14));
+      const int count = static_cast<int>(env.rng.range(1, 3));
+      JobSpec spec = job_shape(m, n, random_qm(env), s, random_start(env, count), count,
+                               random_split(env, s));
+      if (s > 1 && env.rng.chance(0.3)) {
+        draw_interp(env, spec);
+      }
+      spec.snr_db = static_cast<double>(env.rng.range(0, 30));
+      spec.level_shift = static_cast<int>(env.rng.below(4));
+      spec.channel = env.rng.chance(0.2) ? Channel::kCorrelated : Channel::kRayleigh;
+      if (env.rng.chance(0.5)) {
+        random_irc(spec, env.rng);
+        if (spec.occasion1_gain_db > 0.0) {
+          spec.level_shift = std::max(spec.level_shift, 1);
+        }
+      } else {
+        spec.zero_noise = env.rng.chance(0.05);
+      }
+      specs.push_back(spec);
+    }
+  }
+  env.rng.shuffle(specs);
+  const int irc = static_cast<int>(
+      std::count_if(specs.begin(), specs.end(), [](const JobSpec& spec) { return spec.irc; }));
+  const int interp = static_cast<int>(
+      std::count_if(specs.begin(), specs.end(), [](const JobSpec& spec) { return spec.interp; }));
+  env.log.info(fmt("%zu shapes from 1x1 to 16x8 in random order, %d IRC, %d with INTERP",
+                   specs.size(), irc, interp));
+  run_job_list(env, specs, "MMSE, IRC and INTERP at every shape");
+}
+
+// Corner covariances at 16 antennas, each job followed by an ordinary IRC job of its shape
+
+namespace {
+
+void run_wide_corner(Env& env, Covariance covariance, const std::vector<std::pair<int, int>>& shapes,
+                     const std::string& what) {
+  require_irc16(env);
+  env.write(kRegCtrl, kCtrlEnable);
+  for (const auto& dims : shapes) {
+    const int s = static_cast<int>(env.rng.range(2, 14));
+    const int count = static_cast<int>(env.rng.range(1, 4));
+    JobSpec spec = irc_shape(dims.first, dims.second, random_qm(env), s, random_start(env, count),
+                             count, static_cast<int>(env.rng.range(1, s - 1)));
+    spec.covariance = covariance;
+    draw_levels(env, spec, 10, 30, 4);
+    spec.diagonal_imag_junk = env.rng.chance(0.5);
+    if (env.rng.chance(0.3)) {
+      draw_interp(env, spec);
+    }
+    const int corner = push_job(env, spec);
+
+    JobSpec normal = spec;
+    normal.covariance = Covariance::kExact;
+    normal.diagonal_imag_junk = false;
+    normal.prb_count = 2;
+    normal.prb_start = random_start(env, 2);
+    push_job(env, normal);
+    const Job& job = env.jobs[corner];
+    env.log.info(fmt("%s: model record word 6 gives %d floored and %d diagonal PRBs of %d",
+                     job.spec.describe().c_str(), job.expected.irc_floored_count,
+                     job.expected.irc_diag_count, job.spec.prb_count));
+  }
+  env.wait_all(kTimeout * shapes.size() * 2, what);
+  env.report_decode();
+}
+
+}  // namespace
+
+TB_TEST(rx16_irc_corner_zero, 8000000) {
+  run_wide_corner(env, Covariance::kZero, {{16, 8}, {16, 1}, {9, 4}, {13, 7}}, "zero covariance");
+  run_wide_corner(env, Covariance::kNonPositiveDiagonal, {{16, 8}, {12, 3}},
+                  "no positive diagonal entry");
+}
+
+TB_TEST(rx16_irc_corner_rank_one, 8000000) {
+  run_wide_corner(env, Covariance::kRankOne, {{16, 8}, {16, 4}, {9, 2}, {14, 8}},
+                  "rank-one covariance");
+}
+
+TB_TEST(rx16_irc_corner_indefinite, 8000000) {
+  env.log.info("R = 2^20 [[1,2,0],[2,1,2],[0,2,1]] in the first three antennas, I on the others");
+  run_wide_corner(env, Covariance::kIndefinite, {{16, 8}, {16, 3}, {10, 5}}, "indefinite covariance");
+}
+
+TB_TEST(rx16_irc_corner_negative_diagonal, 8000000) {
+  run_wide_corner(env, Covariance::kNegativeDiagonal, {{16, 8}, {16, 2}, {11, 6}},
+                  "one negative diagonal entry");
+}
+
+TB_TEST(rx16_irc_record_counts, 8000000) {
+  require_irc16(env);
+  env.write(kRegCtrl, kCtrlEnable);
+  std::vector<JobSpec> specs;
+  for (const auto& dims : std::vector<std::pair<int, int>>{{16, 8}, {12, 4}, {9, 1}}) {
+    const int count = static_cast<int>(env.rng.range(10, 16));
+    JobSpec spec = irc_shape(dims.first, dims.second, random_qm(env), 2, random_start(env, count),
+                             count, 1);
+    spec.covariance = Covariance::kMixed;
+    spec.snr_db = 20;
+    specs.push_back(spec);
+  }
+  run_job_list(env, specs, "16-antenna IRC jobs with mixed covariances");
+}
+
+// R = s2 I against the MMSE job with noise s2 on the same channel and samples
+
+namespace {
+
+// Equalized symbols of every RE of a job through the model
+std::vector<oyx::Cplx> model_symbols(Env& env, int index) {
+  const JobSpec& spec = env.jobs[index].spec;
+  std::vector<oyx::Cplx> symbols;
+  const int occasions = spec.two_occ ? 2 : 1;
+  const int pitch = iq_pitch(spec.m);
+  for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
+    std::vector<std::vector<oyx::LayerOut>> filters;
+    std::vector<oyx::Mat> channels;
+    for (int occ = 0; occ < occasions; ++occ) {
+      channels.push_back(read_h_matrix(env.memory, spec, prb, occ));
+    }
+    if (spec.irc) {
+      const oyx::FactorOut factor =
+          oyx::wht_factor(spec.m, read_covariance(env.memory, spec, prb));
+      for (const oyx::Mat& h : channels) {
+        filters.push_back(oyx::run_irc_task(spec.m, spec.n, spec.qm, factor, h).layers);
+      }
+    } else {
+      const uint32_t s2 = env.memory.read32(noise_item_addr(spec, prb));
+      for (const oyx::Mat& h : channels) {
+        filters.push_back(oyx::run_task(spec.m, spec.n, spec.qm, h, s2).layers);
+      }
+    }
+    for (int sym = 0; sym < spec.s; ++sym) {
+      const auto& layers = filters[(spec.two_occ && sym >= spec.split) ? 1 : 0];
+      const uint32_t iq_addr = iq_item_addr(spec, prb, sym);
+      for (int re = 0; re < kRePerPrb; ++re) {
+        std::vector<oyx::Cplx> y(spec.m);
+        for (int row = 0; row < spec.m; ++row) {
+          y[row] = read_sample(env.memory, iq_addr + static_cast<uint32_t>(re * pitch + row) * 4);
+        }
+        for (int layer = 0; layer < spec.n; ++layer) {
+          symbols.push_back(oyx::equalize(spec.m, layers[layer], y));
+        }
+      }
+    }
+  }
+  return symbols;
+}
+
+}  // namespace
+
+TB_TEST(rx16_irc_identity_vs_mmse, 8000000) {
+  require_irc16(env);
+  env.write(kRegCtrl, kCtrlEnable);
+  const std::vector<std::pair<int, int>> shapes = {{16, 8}, {16, 1}, {12, 6}, {9, 3}};
+  for (const auto& dims : shapes) {
+    const int count = static_cast<int>(env.rng.range(2, 4));
+    const int s = static_cast<int>(env.rng.range(2, 14));
+    JobSpec mmse = job_shape(dims.first, dims.second, random_qm(env), s, random_start(env, count),
+                             count, static_cast<int>(env.rng.range(1, s - 1)));
+    mmse.snr_db = static_cast<double>(env.rng.range(5, 30));
+    const int first = add_placed(env, mmse);
+    const JobSpec placed = env.jobs[first].spec;
+
+    // The IRC job reads the same H and samples and has its own covariance and outputs
+    JobSpec irc = placed;
+    irc.tag = 0;
+    irc.irc = true;
+    place(irc, env.next_window(), env.rng);
+    share_h_and_iq(irc, placed);
+    write_identity_covariance(env.memory, irc, placed);
+    const int second = add_with_truth(env, irc, env.jobs[first].truth);
+
+    const std::vector<oyx::Cplx> reference = model_symbols(env, first);
+    const std::vector<oyx::Cplx> whitened = model_symbols(env, second);
+    double error = 0.0;
+    double energy = 0.0;
+    for (size_t index = 0; index < reference.size() && index < whitened.size(); ++index) {
+      const double re = static_cast<double>(reference[index].re);
+      const double im = static_cast<double>(reference[index].im);
+      const double dre = static_cast<double>(whitened[index].re) - re;
+      const double dim = static_cast<double>(whitened[index].im) - im;
+      error += dre * dre + dim * dim;
+      energy += re * re + im * im;
+    }
+    const double error_db = energy > 0.0 ? 10.0 * std::log10(std::max(error, 1e-30) / energy)
+                                         : 0.0;
+    env.log.info(fmt("%s: IRC with R = s2 I against MMSE, %zu symbols, error %.1f dB",
+                     placed.describe().c_str(), reference.size(), error_db));
+    if (reference.size() != whitened.size() || reference.empty() || error_db > -40.0) {
+      env.log.error(fmt("%s: equalized symbols of R = s2 I differ from MMSE by %.1f dB, limit "
+                        "-40 dB",
+                        placed.describe().c_str(), error_db));
+    }
+    const Job& job = env.jobs[second];
+    if (job.expected.irc_diag_count != 0 || job.expected.irc_floored_count != 0) {
+      env.log.error(fmt("the model counts %d floored and %d diagonal PRBs for R = s2 I",
+                        job.expected.irc_floored_count, job.expected.irc_diag_count));
+    }
+
+    // Run both on the block, each bit-exact
+    wait_queue_room(env, 2);
+    env.push(first);
+    env.push(second);
+  }
+  env.wait_all(kTimeout * shapes.size() * 2, "MMSE and R = s2 I jobs");
+  env.report_decode();
+}
+
+// AXI errors on the covariance and H reads of a 16x8 IRC slot job
+
+namespace {
+
+enum class IrcSite { kCovFirst, kCovMiddle, kCovLast, kH };
+
+const char* irc_site_name(IrcSite site) {
+  switch (site) {
+    case IrcSite::kCovFirst:
+      return "first covariance beat";
+    case IrcSite::kCovMiddle:
+      return "middle covariance beat";
+    case IrcSite::kCovLast:
+      return "last covariance beat";
+    default:
+      return "H read";
+  }
+}
+
+void irc_wide_error(Env& env, IrcSite site, uint8_t resp) {
+  require_irc16(env);
+  ReadsUntilError reads(env);
+  env.write(kRegCtrl, kCtrlEnable);
+
+  JobSpec victim = irc_victim(env);
+  const int prb = kVictimMiddle + static_cast<int>(env.rng.below(4));
+  const uint32_t cov = noise_item_addr(victim, prb);
+  uint32_t addr = 0;
+  switch (site) {
+    case IrcSite::kCovFirst:
+      addr = cov;
+      break;
+    case IrcSite::kCovMiddle:
+      addr = cov + kBeatBytes * (kCovBeats16 / 2);
+      break;
+    case IrcSite::kCovLast:
+      addr = cov + kBeatBytes * (kCovBeats16 - 1);
+      break;
+    case IrcSite::kH:
+      addr = random_beat(env, h_item_addr(victim, prb, static_cast<int>(env.rng.below(2))),
+                         kHBeats16x8);
+      break;
+  }
+  if (covariance_bytes(16) != kCovBeats16 * kBeatBytes) {
+    env.log.error(fmt("a 16-antenna covariance item is %d bytes, not %d beats",
+                      covariance_bytes(16), kCovBeats16));
+  }
+  env.log.info(fmt("%s on the %s at 0x%08x, PRB %d", resp_name(resp), irc_site_name(site), addr,
+                   prb));
+  push_read_error(env, victim, addr, resp);
+
+  // The stand-in starts a job only when the one ahead has ended, so the check that the
+  // jobs behind were started before the error response applies to the RTL alone
+  JobSpec behind = irc_shape(12, 6, 6, 12, 10, 4, 5);
+  draw_interference(env, behind, Covariance::kEstimated);
+  const std::vector<JobSpec> specs = {behind, job_shape(16, 4, 4, 14, 200, 3)};
+  if (on_stand_in(env)) {
+    for (const JobSpec& spec : specs) {
+      push_job(env, spec);
+    }
+    env.wait_all(kTimeout * 3, "16x8 IRC slot job and the jobs behind");
+  } else {
+    push_behind_read_error(env, reads, specs, "16x8 IRC slot job and the jobs behind");
+  }
+
+  JobSpec after = irc_shape(16, 8, 6, 12, 130, 3, 6);
+  draw_interference(env, after, Covariance::kExact);
+  run_job_list(env, {after, job_shape(16, 8, 6, 12, 130, 3, 6)}, "jobs after the error");
+}
+
+}  // namespace
+
+TB_TEST(rx16_irc_err_cov_first_slverr, 8000000) {
+  irc_wide_error(env, IrcSite::kCovFirst, kRespSlverr);
+}
+
+TB_TEST(rx16_irc_err_cov_first_decerr, 8000000) {
+  irc_wide_error(env, IrcSite::kCovFirst, kRespDecerr);
+}
+
+TB_TEST(rx16_irc_err_cov_middle_slverr, 8000000) {
+  irc_wide_error(env, IrcSite::kCovMiddle, kRespSlverr);
+}
+
+TB_TEST(rx16_irc_err_cov_middle_decerr, 8000000) {
+  irc_wide_error(env, IrcSite::kCovMiddle, kRespDecerr);
+}
+
+TB_TEST(rx16_irc_err_cov_last_slverr, 8000000) {
+  irc_wide_error(env, IrcSite::kCovLast, kRespSlverr);
+}
+
+TB_TEST(rx16_irc_err_cov_last_decerr, 8000000) {
+  irc_wide_error(env, IrcSite::kCovLast, kRespDecerr);
+}
+
+TB_TEST(rx16_irc_err_h_slverr, 8000000) { irc_wide_error(env, IrcSite::kH, kRespSlverr); }
+
+TB_TEST(rx16_irc_err_h_decerr, 8000000) { irc_wide_error(env, IrcSite::kH, kRespDecerr); }
+
+// ABORT, SOFT_RESET and rst_ni in the middle of a 16x8 IRC job
+
+namespace {
+
+// Push a long 16x8 IRC job and return once the last covariance beat of PRB `prb` has
+// arrived while the LLRs of an earlier PRB are not all requested, so that the factors of
+// two PRBs are due
+int start_two_factors(Env& env, int prb) {
+  env.write(kRegCtrl, kCtrlEnable);
+  JobSpec victim = irc_victim(env, 80);
+  victim.occasion1_gain_db = -12.0;
+  const int first = env.add_job(victim);
+  const JobSpec& placed = env.jobs[first].spec;
+
+  // Track covariance items received whole and the PRBs whose last LLR block was requested
+  struct Seen {
+    std::set<int> covariance;
+    int last_llr_prb = -1;
+  };
+  auto seen = std::make_shared<Seen>();
+  const uint32_t last_beat_offset = kBeatBytes * (kCovBeats16 - 1);
+  env.axi.on_read_beat = [seen, placed, last_beat_offset](uint8_t id, uint32_t addr, uint8_t,
+                                                          uint64_t) {
+    if (id != kArIdHn || addr < placed.noise_base) {
+      return;
+    }
+    const uint32_t offset = addr - placed.noise_base;
+    const uint32_t item = offset / placed.noise_prb_stride;
+    if (offset % placed.noise_prb_stride == last_beat_offset && item < kNumPrb) {
+      seen->covariance.insert(static_cast<int>(item));
+    }
+  };
+  const uint32_t last_symbol = placed.llr_base + static_cast<uint32_t>(placed.s - 1) *
+                                                     placed.llr_sym_stride;
+  env.axi.on_write_request = [seen, placed, last_symbol](uint32_t addr, int, uint64_t) {
+    if (addr >= last_symbol && addr < last_symbol + kNumPrb * placed.llr_prb_stride) {
+      seen->last_llr_prb =
+          std::max(seen->last_llr_prb, static_cast<int>((addr - last_symbol) / placed.llr_prb_stride));
+    }
+  };
+  env.push(first);
+  wait_for(env, [seen, prb]() { return seen->covariance.count(prb) != 0; }, kTimeout,
+           fmt("last covariance beat of PRB %d", prb));
+  env.axi.on_read_beat = nullptr;
+  env.axi.on_write_request = nullptr;
+
+  int due = 0;
+  for (const int item : seen->covariance) {
+    due += item > seen->last_llr_prb ? 1 : 0;
+  }
+  const uint32_t status = env.read(kRegStatus);
+  env.log.info(fmt("covariance of PRB %d in, last LLRs requested up to PRB %d, %d covariance items "
+                   "in with no last LLRs, STATUS 0x%08x",
+                   prb, seen->last_llr_prb, due, status));
+  if (due < 2) {
+    env.log.error("fewer than two covariance items are in without their LLRs, so the kill cannot "
+                  "meet two factors");
+  }
+  if (status_jobs_active(status) != 1) {
+    env.log.error("the 16x8 IRC job should be running when the kill comes");
+  }
+  return first;
+}
+
+std::vector<int> queue_after(Env& env) {
+  JobSpec wide = irc_shape(16, 8, 8, 12, 38, 4, 6);
+  draw_interference(env, wide, Covariance::kExact);
+  return queue_disabled(env, {wide, job_shape(16, 2, 6, 12, 40, 3, 5)});
+}
+
+}  // namespace
+
+TB_TEST(rx16_irc_abort_two_factors, 8000000) {
+  require_irc16(env);
+  const int started = start_two_factors(env, 40);
+  env.log.info("disabling, queueing a 16x8 IRC and a 16x2 MMSE job, aborting");
+  abort_started(env, {started}, queue_after(env), "aborted IRC job");
+  JobSpec after = irc_shape(16, 8, 4, 4, 0, 6, 2);
+  draw_interference(env, after, Covariance::kEstimated);
+  run_job_list(env, {after}, "16x8 IRC job after the abort");
+}
+
+TB_TEST(rx16_irc_soft_reset_two_factors, 8000000) {
+  require_irc16(env);
+  const int started = start_two_factors(env, 24);
+  env.log.info("disabling, queueing a 16x8 IRC and a 16x2 MMSE job, soft reset");
+  soft_reset_started(env, {started}, queue_after(env));
+}
+
+TB_TEST(rx16_irc_reset_mid_slot, 8000000) {
+  require_irc16(env);
+  env.write(kRegCtrl, kCtrlEnable);
+  env.submit(irc_victim(env));
+  wait_for(env, [&env]() { return env.axi.stats.write_beats >= 20000; }, kTimeout,
+           "LLR writes of the 16x8 IRC job");
+  env.log.info("pulsing rst_ni in the middle of the 16x8 IRC job");
+  pulse_reset(env, 4);
+  env.expect_reg(kRegStatus, 0, "STATUS in the first cycle after reset");
+  JobSpec after = irc_shape(16, 8, 8, 12, 20, 3, 6);
+  draw_interference(env, after, Covariance::kEstimated);
+  run_job_list(env, {after, job_shape(16, 8, 4, 12, 20, 3, 6)}, "jobs after reset");
+}
+
+// Random recovery mix with IRC jobs of up to 16 antennas
+
+TB_TEST(rx16_irc_mix_random_recovery, 40000000) {
+  require_irc16(env);
+  random_recovery(env, 0.6, 0.2, kLargestM);
+}
+
+}  // namespace tb
