@@ -38,8 +38,11 @@ TARGET_SIGN_AGREEMENT = 0.999
 TARGET_SINR_DB = 0.5
 
 # Zero LLRs of figure (d) that the known-issues list accepts, all caused by
-# the 8 fraction bits of x at high SINR; more than these fails the run
-KNOWN_ZERO_LLRS = 3
+# the 8 fraction bits of x at high SINR; more than these fails the run. The
+# 16-antenna set has its own count and its own line in the list.
+KNOWN_ZERO_LLRS = {8: 3, 16: 8}
+KNOWN_ZERO_NAMES = {8: "accuracy", 16: "accuracy_rx16"}
+X_LSB = 1.0 / 256.0
 KNOWN_ISSUES = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "known_issues.txt")
 
 
@@ -94,6 +97,24 @@ def check_py3gpp_soft(task, x_ref, llr_ref):
     used = np.abs(ref) > 1
     misses = int(np.sum((np.sign(soft) != np.sign(ref)) & used))
     return misses, int(np.sum(used))
+
+
+def zero_llr_margin(x_ref, x_model, sinr_ref, qm, pos):
+    """Float LLR step per LSB of x, model x error in LSBs, and the float LLR at the model's x.
+
+    The step and the error are taken along the axis of x on which the bit
+    depends, and LLRs are in output units.
+    """
+    re, layer, bit = pos
+
+    def float_llr(x):
+        return reference.maxlog_llr(np.array([[x]]), sinr_ref[layer], qm)[0, 0, bit] * LLR_UNITS
+
+    x = x_ref[re, layer]
+    steps = [abs(float_llr(x + axis * X_LSB) - float_llr(x)) for axis in (1.0, 1.0j)]
+    axis = 1.0 if steps[0] >= steps[1] else 1.0j
+    error = ((x_model[re, layer] - x) / axis).real / X_LSB
+    return max(steps), error, abs(float_llr(x_model[re, layer]))
 
 
 def mmse_part(args):
@@ -173,7 +194,8 @@ def mmse_part(args):
         size = np.abs(llr_ref) * LLR_UNITS
         zero = llr_model == 0
         for pos in zip(*np.nonzero(zero & (size >= 1.0))):
-            zero_misses.append((size[pos], index, pos, layer_db[pos[1]], task["qm"]))
+            zero_misses.append((size[pos], index, pos, layer_db[pos[1]], task["qm"],
+                                zero_llr_margin(x_ref, x_model, sinr_ref, task["qm"], pos)))
         for band in ZERO_BANDS:
             chosen = ((layer_db >= band[0]) & (layer_db < band[1]))[None, :, None]
             ge1 = chosen & (size >= 1.0)
@@ -269,18 +291,28 @@ def mmse_part(args):
                        for band in ZERO_BANDS)
         print(f"    {reference.MOD_NAMES[qm]:<8}{ge1}   >= 1")
         print(f"    {'':<8}{half}   0.5 to 1")
-    for size, index, pos, sinr_db, qm in sorted(zero_misses, key=lambda item: -item[0])[:5]:
+    # A zero follows from the 8 fraction bits of x when the model's x is within
+    # an LSB of the float x and the float LLR at the model's x is below 1 unit
+    print("    each zero LLR with the float LLR step per LSB of x and the model x error along the "
+          "bit's axis, and the float |LLR| at the model's x")
+    beyond_lsb = 0
+    for size, index, pos, sinr_db, qm, margin in sorted(zero_misses, key=lambda item: -item[0]):
+        step, error, at_model = margin
+        beyond_lsb += 0 if abs(error) <= 1.0 and at_model < 1.0 else 1
         print(f"    channel {index} RE {pos[0]} layer {pos[1]} bit {pos[2]}: {reference.MOD_NAMES[qm]}, "
-              f"float SINR {sinr_db:.1f} dB, float |LLR| {size:.2f} units, model 0")
+              f"float SINR {sinr_db:.1f} dB, float |LLR| {size:.2f} units, model 0; "
+              f"{step:.2f} units per LSB, model x off by {error:+.2f} LSB, float |LLR| at the "
+              f"model's x {at_model:.2f} units")
+    if zero_misses:
+        print(f"    zero LLRs not explained by an x error within one LSB: {beyond_lsb}")
     known_zero = False
     if lost:
         listed = False
-
-        # The listed zero LLRs are those of the 8-antenna set
-        if args.max_m == 8 and os.path.exists(KNOWN_ISSUES):
+        name = KNOWN_ZERO_NAMES[args.max_m]
+        if os.path.exists(KNOWN_ISSUES):
             with open(KNOWN_ISSUES) as handle:
-                listed = any(line.split()[:1] == ["accuracy"] for line in handle)
-        if listed and lost <= KNOWN_ZERO_LLRS:
+                listed = any(line.split()[:1] == [name] for line in handle)
+        if listed and lost <= KNOWN_ZERO_LLRS[args.max_m] and beyond_lsb == 0:
             known_zero = True
         else:
             misses.append("(d) zero LLRs")
@@ -757,6 +789,17 @@ def interp_part(args):
     return misses
 
 
+def irc_above_eight(prefix):
+    """Report IRC with M above 8, which has no channel set here yet; returns the misses."""
+    if oyx_model.irc_model_built(16):
+        print(f"\n{prefix} IRC above 8 antennas: FAIL, the model takes IRC with M above 8, but "
+              "this script has no channel set for it")
+    else:
+        print(f"\n{prefix} IRC above 8 antennas: FAIL, not built: the model refuses IRC with M above 8, "
+              "so its channel set cannot run")
+    return ["IRC above 8 antennas (not built)"]
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--max-m", type=int, choices=[8, 16], default=8,
@@ -783,21 +826,24 @@ def main():
     lost = 0
     if "mmse" in parts:
         misses, known_zero, lost = mmse_part(args)
-    if "irc" in parts and wide:
-        print("\naccuracy IRC: the 16-antenna IRC set is not run, because IRC with M above 8 has no "
-              "arithmetic yet and the model refuses it: NOT RUN")
-        misses.append("IRC at 16 antennas (not run)")
-    elif "irc" in parts:
+    if "irc" in parts:
+        if wide:
+            print("\naccuracy IRC: the IRC set has M of at most 8, and the 16-antenna build gives "
+                  "those jobs the results of the 8-antenna build")
         misses += irc_part(args)
+        if wide:
+            misses += irc_above_eight("accuracy")
     if "interp" in parts:
         misses += interp_part(args)
 
+    if known_zero:
+        print(f"accuracy: KNOWN-ISSUE (d) {lost} zero LLRs, at most {KNOWN_ZERO_LLRS[args.max_m]} "
+              f"listed as {KNOWN_ZERO_NAMES[args.max_m]} in dv/known_issues.txt")
     if misses:
         print("accuracy: MISS on " + ", ".join(misses))
         return 1
     if known_zero:
-        print(f"accuracy: KNOWN-ISSUE (d) {lost} zero LLRs, at most {KNOWN_ZERO_LLRS} listed in "
-              "dv/known_issues.txt; every other target met")
+        print("accuracy: every other target met")
         return 0
     print("accuracy: every target met")
     return 0

@@ -7,6 +7,7 @@ import sys
 
 import numpy as np
 
+import accuracy
 import oyx_model
 import reference
 
@@ -513,14 +514,13 @@ def main():
         print(f"corners: {label} ({name}), worst x error {got:.1f} dB, known {figure:.1f} dB, "
               f"bound {bound:.1f} dB: {'pass' if ok else 'FAIL, worse than known'}")
         worse += 0 if ok else 1
-    if wide:
-        print("\ncorners IRC: the 16-antenna IRC corners are not run, because IRC with M above 8 has "
-              "no arithmetic yet and the model refuses it: NOT RUN")
-        failures += 1
-    else:
-        failures += irc_corners()
+    # The IRC corners have M of at most 8, so they run on both builds
+    failures += irc_corners()
+    not_built = accuracy.irc_above_eight("corners") if wide else []
     failures += interp_corners(wide)
-    return 1 if failures or worse else 0
+    if not_built:
+        print("corners: FAIL, not run: " + ", ".join(not_built))
+    return 1 if failures or worse or not_built else 0
 
 
 if __name__ == "__main__":

@@ -311,6 +311,23 @@ def check_desc(desc, max_m=8):
     return lib().oyx_c_check_desc_build(words, words.size, int(max_m)) == 1
 
 
+def irc_model_built(m, max_m=16):
+    """True when the model takes an IRC job of m antennas on the build whose largest M is max_m.
+
+    The same descriptor without IRC must be valid, so that a refusal can only
+    come from the IRC rule.
+    """
+    desc = np.zeros(16, dtype=np.uint32)
+    desc[1] = (m & 0xF) | (1 << 4) | (2 << 8) | (1 << 12)
+    desc[2] = 1 << 16
+    desc[3:16] = [0x0000, 0x800, 0, 0x10000, 0x800, 0x20000, 0x800, 0x800,
+                  0x30000, 0x200, 0x200, 0x40000, 32]
+    if not check_desc(desc, max_m):
+        raise ValueError(f"the probe descriptor of M {m} is invalid without IRC")
+    desc[1] |= 1 << 17
+    return check_desc(desc, max_m)
+
+
 def weight_words(weights):
     """Descriptor words 16 to 19 for up to 14 interpolation weights."""
     words = np.zeros(4, dtype=np.uint32)

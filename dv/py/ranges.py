@@ -460,15 +460,13 @@ def main():
     def irc_set():
         return (prb for _, prb in reference.interference_set(args.irc_prbs, accuracy.RE_PER_CHANNEL))
 
-    if wide:
-        print("\nranges IRC: the 16-antenna IRC set is not run, because IRC with M above 8 has no "
-              "arithmetic yet and the model refuses it: NOT RUN")
-        irc_failures = ["IRC at 16 antennas (not run)"]
-    else:
-        print(f"\nranges IRC: interference channel set, {args.irc_prbs} PRBs, seed {reference.IRC_SEED}")
-        irc_failures = irc_study("IRC set, received rms 4096", irc_set())
-        irc_failures += irc_study("IRC set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
-        irc_failures += irc_study("IRC corners", corners.irc_corner_prbs())
+    # The IRC set and corners have M of at most 8, so they run on both builds
+    print(f"\nranges IRC: interference channel set, {args.irc_prbs} PRBs, seed {reference.IRC_SEED}"
+          + (", M of at most 8" if wide else ""))
+    irc_failures = irc_study("IRC set, received rms 4096", irc_set())
+    irc_failures += irc_study("IRC set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
+    irc_failures += irc_study("IRC corners", corners.irc_corner_prbs())
+    not_built = accuracy.irc_above_eight("ranges") if wide else []
 
     # Run the Doppler channel set with interpolated filters at two received levels
     interp_seed = reference.INTERP_RX16_SEED if wide else reference.INTERP_SEED
@@ -491,7 +489,9 @@ def main():
     if interp_failures:
         print(f"ranges INTERP: {len(interp_failures)} quantities outside their format, not seen, or a "
               "mix that differs: " + ", ".join(interp_failures[:20]))
-    if outside or irc_failures or interp_failures:
+    if not_built:
+        print("ranges: FAIL, not run: " + ", ".join(not_built))
+    if outside or irc_failures or interp_failures or not_built:
         return 1
     print("ranges: every bounded quantity within its format at SNR 0 to 30 dB, MMSE, IRC and INTERP")
     return 0
