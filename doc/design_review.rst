@@ -319,8 +319,9 @@ The 16-antenna build
 
 The 16-antenna part of the plan was reviewed before its design by one
 reviewer who had no part in it, working ordinary operation, limits, errors
-and mode changes, and the budgets across the whole design. None of the tests
-and runs that cover these rows exists yet, because the build has no RTL.
+and mode changes, and the budgets across the whole design. The tests of RX3
+run on the RTL of both builds. RX1 and RX2 wait for IRC with M above 8, and
+RX4 for the layout of the 16-antenna build.
 
 .. list-table::
    :header-rows: 1
@@ -380,9 +381,12 @@ and runs that cover these rows exists yet, because the build has no RTL.
        match. An OK job's LLR and SINR bytes and statistics words match,
        CYCLES excluded, and FAIL_ADDR is compared where one burst hits the
        error range (interface specification, section Builds).
-     - A cross-build test that runs one set of jobs with M at most 8 (every
-       shape, MMSE, IRC and INTERP, and AXI error jobs) on both builds and
-       compares them by this rule. Not yet written.
+     - cross_build, run by make -C dv/tb cross on both builds: 54 jobs with
+       M at most 8 (every shape, MMSE, IRC and INTERP, and AXI error jobs)
+       compared by this rule. perf_slot_8x8_rx16,
+       perf_slot_interp_8x8_rx16 and perf_slot_irc_8x8_rx16 run the 8 x 8
+       slot jobs on the 16-antenna build, bit-exact against the model, and
+       report their cycles.
    * - RX4
      - make pnr of the 16-antenna build. Each half of the equalizer's
        multipliers grows to about 45,000 cells, above the cell limit of make
@@ -402,7 +406,8 @@ and runs that cover these rows exists yet, because the build has no RTL.
        written into the physical design guide.
 
 The reviewer found the MMSE and INTERP slot jobs at 16 x 8 set by the
-equalizer at about 161,400 cycles, the QR pair at 496 lane cycles, the
+equalizer at about 161,400 cycles (perf_slot_rx16 and perf_slot_rx16_interp
+measure 161,173 and 161,106), the QR pair at 496 lane cycles, the
 four-lane interpolation stage within the MAC time at every N, about 121 read
 beats in flight on 5.7 of the 8 read slots, every accumulator wide enough at
 M = 16 for results with M at most 8 to stay bit-exact, and the 8-antenna

@@ -56,7 +56,7 @@ Running the plan
        on the model in place of the RTL, then the 13 faults of
        ``dv/tb/selftest.txt`` planted in that stand-in, each of which the
        checks must report. It runs outside CI.
-   * - ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt``
+   * - ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt GROUPS="rx16 rx16_recovery rx16_perf"``
      - The tests of the 16-antenna build on the model stand-in, described
        under The 16-antenna build. It runs outside CI. ``make test`` runs
        the same list on the 16-antenna RTL.
@@ -1222,10 +1222,11 @@ of its tests, and ``reg_id_version`` and ``reg_reset_values`` check its
 CONFIG of 0x00000808.
 
 The tests are listed in ``dv/tb/tests_rx16.txt``. You run them on the model
-stand-in with ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt``
-and, once the 16-antenna RTL is built, on the RTL with ``make -C dv/tb test
-RX16=1 TESTS_FILE=tests_rx16.txt``. A test that needs M above 8 fails on the
-8-antenna build. ``rx16_config``, ``rx16_descriptors`` and ``cross_build``
+stand-in with ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt
+GROUPS="rx16 rx16_recovery rx16_perf"`` and on the RTL with ``make -C dv/tb
+test RX16=1 TESTS_FILE=tests_rx16.txt``. The group ``rx16_kill`` places its
+kills by the read timing of the RTL, so the stand-in fails it. A test that
+needs M above 8 fails on the 8-antenna build. ``rx16_config``, ``rx16_descriptors`` and ``cross_build``
 run on both builds.
 
 .. list-table::
@@ -1265,6 +1266,11 @@ run on both builds.
        and an all-zero H with zero noise, each at 16x8, 16x4, 16x2 and 16x1.
        The model must floor the noise of every zero-noise task and find every
        all-zero task singular
+   * - ``rx16_corners_edges``
+     - A zero column, two equal columns at 40 dB, noise programmed as zero
+       and a column of samples from -1 to 1, each at 16x8 and 16x2 on PRB 0
+       with S = 1 and S = 12 and on PRB 272 with S = 14 (two occasions) and
+       S = 12 (INTERP), back to back
    * - ``rx16_full_scale``
      - H and samples of -32768 and 32767 at 16x8, 16x1 and 9x4, with noise
        of 0, 2^20 and 2^32 - 1, so that the column powers and the equalizer
@@ -1290,6 +1296,19 @@ run on both builds.
        SOFT_RESET. The queued job and the jobs after the kill are
        bit-exact. STATUS is read in the first cycle after rst_ni, then
        CONFIG
+   * - ``rx16_mix_random_recovery``
+     - ``mix_random_recovery`` with about 60% of its jobs drawn with M from
+       9 to 16 and N from 1 to 8, and the others up to 8x8, IRC on about 30%
+       of those and INTERP on about 30% of all. Ten seeds give every upset
+       (read error, write error, ABORT, SOFT_RESET and rst_ni) at least once,
+       each followed by a bit-exact job
+   * - ``kill_iq_boundary_rx16_abort``, ``kill_iq_boundary_rx16_soft_reset``,
+       ``kill_iq_boundary_rx16_read_error``
+     - The sweeps of the ``kill_iq_boundary`` tests on 16x8 jobs of
+       two-beat REs, with ARREADY stalls: S = 1 with the cut PRB early and
+       where the IQ reads wait for buffer credits, and S = 2 with two
+       occasions. Each kill is followed by a bit-exact job, and the IQ read
+       bound and the reading of started items in full are checked
    * - ``rx16_iq_4k_split``
      - 16x8 jobs whose IQ items each cross a 4 KB boundary between the two
        beats of RE 0, 5 or 11, bit-exact, with some IQ burst starting at the
@@ -1302,6 +1321,14 @@ run on both builds.
        PERF_QR_BUSY and PERF_EQ_BUSY each at least 85%, measured as in
        ``perf_slot``. The stand-in has no timing of its own, so on the
        stand-in the test checks the results only and says so in its log
+   * - ``perf_slot_rx16_interp``
+     - The same slot job with INTERP, DMRS at slot symbols 2 and 11, and the
+       same limits
+   * - ``perf_slot_8x8_rx16``, ``perf_slot_interp_8x8_rx16``,
+       ``perf_slot_irc_8x8_rx16``
+     - The slot jobs of ``perf_slot``, ``perf_slot_interp`` and
+       ``perf_slot_irc`` at 8x8 on the 16-antenna build: at most 184,000
+       cycles, with the busy figures reported only
    * - ``cross_build``
      - The cross-build comparison below, run on one build
 
@@ -1335,11 +1362,13 @@ Results
 
 ``make test`` runs every test of ``dv/tb/tests_rx16.txt`` on the RTL of the
 16-antenna build, followed by ``make -C dv/tb cross`` on the RTL of both
-builds. On the RTL every test passes, the cross-build comparison matches
-on 54 of 54 jobs, and ``perf_slot_rx16`` takes 161,173 cycles with the QR
-engine busy 99.0% and the equalizer busy 97.6%. On the model stand-in the
-list took 12 seconds on one core. The tests with a 16x8 slot job take 0.6 to 1.2 seconds
-each and every other test at most 0.2 seconds.
+builds. On the RTL every one of its 44 runs passes, the cross-build
+comparison matches on 54 of 54 jobs, and ``perf_slot_rx16`` takes 161,173
+cycles with the QR engine busy 99.0% and the equalizer busy 97.6%. The list
+took 95 seconds on one core of the RTL build, 28 seconds before the slot jobs
+of ``perf_slot_rx16_interp`` and the three 8x8 jobs, the recovery mixes and
+the kill sweeps were added. The five slot jobs take about 3 seconds each and
+the three kill sweeps 9 to 12 seconds each, of 98 to 108 kills.
 
 .. list-table::
    :header-rows: 1
@@ -1347,15 +1376,16 @@ each and every other test at most 0.2 seconds.
 
    * - Run
      - Result
-   * - ``tests_rx16.txt`` on the 16-antenna stand-in
-     - 26 of 26 pass
+   * - ``tests_rx16.txt`` on the 16-antenna stand-in, groups ``rx16``,
+       ``rx16_recovery`` and ``rx16_perf``
+     - 41 of 41 pass
    * - The 23 tests of that list with 12 other seeds each
      - 276 of 276 pass
    * - ``make -C dv/tb cross-model``
      - 54 of 54 jobs match, FAIL_ADDR compared on 5
    * - ``tests_rx16.txt`` on the 8-antenna stand-in
      - ``rx16_config``, ``rx16_descriptors`` and ``cross_build`` pass, and
-       the other 23 stop at once because they need the 16-antenna build
+       the other 38 stop at once because they need the 16-antenna build
    * - ``rx16_config``, ``rx16_descriptors`` and ``cross_build`` on the
        8-antenna RTL
      - pass

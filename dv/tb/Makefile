@@ -107,7 +107,7 @@ test: build
 	  --groups "$(GROUPS)" -- $(RUN_ARGS)
 
 # Every test of the listed groups on the model stand-in, for example
-# make test-model RX16=1 TESTS_FILE=tests_rx16.txt
+# make test-model RX16=1 TESTS_FILE=tests_rx16.txt GROUPS="rx16 rx16_recovery rx16_perf"
 test-model: model
 	$(PYTHON) $(TB_DIR)/run_tests.py --bin $(MODEL_BIN) --list $(TESTS_FILE) \
 	  --logs $(BUILD)/model/logs --groups "$(GROUPS)"

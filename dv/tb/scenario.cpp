@@ -72,7 +72,7 @@ void run_job_list(Env& env, std::vector<JobSpec> specs, const std::string& what)
   env.report_decode();
 }
 
-void check_slot_perf(Env& env, const std::string& what) {
+void check_slot_perf(Env& env, const std::string& what, bool busy_limit) {
   const uint32_t job_cycles = env.jobs.back().record[5];
   const uint32_t perf_cycles = env.read(kRegPerfCycles);
   const uint32_t qr = env.read(kRegPerfQrBusy);
@@ -80,12 +80,12 @@ void check_slot_perf(Env& env, const std::string& what) {
   const double qr_share = job_cycles ? 100.0 * qr / job_cycles : 0.0;
   const double eq_share = job_cycles ? 100.0 * eq / job_cycles : 0.0;
   env.log.info(fmt("perf: job cycles %u (limit 184000), PERF_CYCLES %u", job_cycles, perf_cycles));
-  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), limit 85%%", qr,
-                   qr_share, eq, eq_share));
+  env.log.info(fmt("perf: PERF_QR_BUSY %u (%.1f%%), PERF_EQ_BUSY %u (%.1f%%), %s", qr,
+                   qr_share, eq, eq_share, busy_limit ? "limit 85%" : "reported only"));
   if (job_cycles == 0 || job_cycles > 184000) {
     env.log.error(fmt("%s took %u cycles, limit 184000", what.c_str(), job_cycles));
   }
-  if (qr_share < 85.0 || eq_share < 85.0) {
+  if (busy_limit && (qr_share < 85.0 || eq_share < 85.0)) {
     env.log.error(fmt("busy below 85%%: QR %.1f%%, EQ %.1f%%", qr_share, eq_share));
   }
 }

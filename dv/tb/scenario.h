@@ -42,8 +42,9 @@ int push_job(Env& env, JobSpec spec);
 // Place, push and check jobs back to back, keeping the queue topped up
 void run_job_list(Env& env, std::vector<JobSpec> specs, const std::string& what);
 
-// Check the cycle count and busy shares of the last job against the slot job limits
-void check_slot_perf(Env& env, const std::string& what);
+// Check the cycle count and busy shares of the last job against the slot job
+// limits; with busy_limit clear the busy shares are only reported
+void check_slot_perf(Env& env, const std::string& what, bool busy_limit = true);
 
 // Give a job its layout in a window of its own and add it to the scoreboard
 int add_placed(Env& env, JobSpec spec);

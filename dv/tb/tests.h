@@ -25,8 +25,10 @@ struct TestRegistration {
   }
 };
 
-// Random mix with one AXI error, abort, soft reset or reset, with shares of IRC and INTERP jobs
-void random_recovery(Env& env, double irc_share, double interp_share = 0.0);
+// Random mix with one AXI error, abort, soft reset or reset, with shares of IRC
+// and INTERP jobs and of jobs with M above 8, which are never IRC
+void random_recovery(Env& env, double irc_share, double interp_share = 0.0,
+                     double wide_share = 0.0);
 
 // Make a job interpolate between its occasions with drawn weights
 void draw_interp(Env& env, JobSpec& spec);

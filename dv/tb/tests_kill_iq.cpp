@@ -547,6 +547,26 @@ const std::vector<BoundaryCase>& boundary_cases() {
   return cases;
 }
 
+// 16x8 jobs of two-beat REs: one symbol with the cut early and with the cut
+// where IQ waits for buffer credits, and two symbols with two occasions
+const std::vector<BoundaryCase>& wide_boundary_cases() {
+  static const std::vector<BoundaryCase> cases = {
+      {16, 8, 8, 1, 0, 16, 3},
+      {16, 8, 6, 1, 0, 16, 13},
+      {16, 8, 4, 2, 1, 10, 4},
+  };
+  return cases;
+}
+
+void sweep_wide_boundary(Env& env, Cause cause) {
+  check_build(env);
+  if (kBuildMaxM < 16) {
+    env.log.error("this test needs the 16-antenna build (RX16=1)");
+    throw TestAbort();
+  }
+  sweep_boundary(env, cause, wide_boundary_cases());
+}
+
 }  // namespace
 
 TB_TEST(kill_iq_boundary_abort, 2000000) {
@@ -559,6 +579,16 @@ TB_TEST(kill_iq_boundary_soft_reset, 2000000) {
 
 TB_TEST(kill_iq_boundary_read_error, 2000000) {
   sweep_boundary(env, Cause::kReadError, boundary_cases());
+}
+
+TB_TEST(kill_iq_boundary_rx16_abort, 2000000) { sweep_wide_boundary(env, Cause::kAbort); }
+
+TB_TEST(kill_iq_boundary_rx16_soft_reset, 2000000) {
+  sweep_wide_boundary(env, Cause::kSoftReset);
+}
+
+TB_TEST(kill_iq_boundary_rx16_read_error, 2000000) {
+  sweep_wide_boundary(env, Cause::kReadError);
 }
 
 }  // namespace tb

@@ -360,6 +360,17 @@ void draw_kind(Env& env, JobSpec& spec, double irc_share) {
   }
 }
 
+// Draw the shape of a job of the recovery mix, M above 8 with a share of the mix
+void draw_recovery_shape(Env& env, JobSpec& spec, double wide_share) {
+  if (wide_share > 0.0 && env.rng.chance(wide_share)) {
+    spec.m = static_cast<int>(env.rng.range(9, kBuildMaxM));
+    spec.n = static_cast<int>(env.rng.range(1, 8));
+    return;
+  }
+  spec.m = static_cast<int>(env.rng.range(1, 8));
+  spec.n = static_cast<int>(env.rng.range(1, spec.m));
+}
+
 // Give a drawn job INTERP with a share of the mix
 void draw_interp_kind(Env& env, JobSpec& spec, double interp_share) {
   if (interp_share > 0.0 && env.rng.chance(interp_share)) {
@@ -369,7 +380,7 @@ void draw_interp_kind(Env& env, JobSpec& spec, double interp_share) {
 
 }  // namespace
 
-void random_recovery(Env& env, double irc_share, double interp_share) {
+void random_recovery(Env& env, double irc_share, double interp_share, double wide_share) {
   env.write(kRegCtrl, kCtrlEnable);
 
   // Draw and place the mix
@@ -377,10 +388,9 @@ void random_recovery(Env& env, double irc_share, double interp_share) {
   std::vector<JobSpec> specs;
   for (int index = 0; index < count; ++index) {
     JobSpec spec;
-    spec.m = static_cast<int>(env.rng.range(1, 8));
-    spec.n = static_cast<int>(env.rng.range(1, spec.m));
+    draw_recovery_shape(env, spec, wide_share);
     draw_mix_job(env, spec);
-    draw_kind(env, spec, irc_share);
+    draw_kind(env, spec, spec.m > 8 ? 0.0 : irc_share);
     draw_interp_kind(env, spec, interp_share);
     place(spec, env.next_window(), env.rng);
     specs.push_back(spec);
@@ -472,10 +482,9 @@ void random_recovery(Env& env, double irc_share, double interp_share) {
 
   // A clean random job after the upset
   JobSpec last;
-  last.m = static_cast<int>(env.rng.range(1, 8));
-  last.n = static_cast<int>(env.rng.range(1, last.m));
+  draw_recovery_shape(env, last, wide_share);
   draw_mix_job(env, last);
-  draw_kind(env, last, irc_share);
+  draw_kind(env, last, last.m > 8 ? 0.0 : irc_share);
   draw_interp_kind(env, last, interp_share);
   run_job_list(env, {last}, "job after the upset");
 }

@@ -407,6 +407,13 @@ TB_TEST(rx16_reset_mid_slot, 8000000) {
                "jobs after reset");
 }
 
+// Random mix with 16-antenna jobs and one AXI error, abort, soft reset or reset
+
+TB_TEST(rx16_mix_random_recovery, 20000000) {
+  require_rx16(env);
+  random_recovery(env, 0.3, 0.3, 0.6);
+}
+
 // IQ items whose 4 KB boundary falls between the two beats of an RE
 
 namespace {
@@ -531,6 +538,55 @@ TB_TEST(rx16_corners, 20000000) {
   env.report_decode();
 }
 
+// The same corners at both ends of the carrier, with S = 1, 12 and 14
+
+TB_TEST(rx16_corners_edges, 20000000) {
+  require_rx16(env);
+  struct Corner {
+    const char* name;
+    Channel channel;
+    bool zero_noise;
+  };
+  struct Placement {
+    int s;
+    int split;
+    bool at_end;
+    bool interp;
+  };
+  const std::vector<Corner> corners = {
+      {"zero column", Channel::kZeroColumn, false},
+      {"two equal columns at small noise", Channel::kEqualColumns, false},
+      {"zero noise", Channel::kRayleigh, true},
+      {"tiny column", Channel::kTinyColumn, false},
+  };
+  const std::vector<Placement> placements = {
+      {1, 0, false, false}, {14, 7, true, false}, {12, 6, true, true}, {12, 0, false, false}};
+  std::vector<JobSpec> specs;
+  for (const Corner& corner : corners) {
+    for (const int n : {8, 2}) {
+      for (const Placement& placement : placements) {
+        const int count = static_cast<int>(env.rng.range(1, 2));
+        JobSpec spec = job_shape(16, n, random_qm(env), placement.s,
+                                 placement.at_end ? kNumPrb - count : 0, count, placement.split);
+        if (placement.interp) {
+          spec.split = 0;
+          spec.two_occ = true;
+          draw_interp(env, spec);
+        }
+        spec.channel = corner.channel;
+        spec.zero_noise = corner.zero_noise;
+        spec.snr_db = 40;
+        spec.level_shift = static_cast<int>(env.rng.below(8));
+        specs.push_back(spec);
+      }
+    }
+  }
+  env.log.info(fmt("%zu corner jobs at 16x8 and 16x2 on PRB 0 and PRB 272, S = 1, 12 and 14",
+                   specs.size()));
+  run_job_list(env, specs, "16xN corners at the carrier ends");
+  env.report_decode();
+}
+
 // Full-scale H and samples, where the column powers and equalizer sums reach their bounds
 
 namespace {
@@ -640,16 +696,17 @@ TB_TEST(rx16_interp_equals_split, 20000000) {
   }
 }
 
-// Slot job at 16x8 under the acceptance profile
+// Slot jobs under the acceptance profile
 
-TB_TEST(perf_slot_rx16, 2000000) {
+namespace {
+
+// Run one slot job; the busy limit of 85% applies only to the 16x8 jobs
+void run_slot_job(Env& env, const JobSpec& spec, const std::string& what, bool busy_limit) {
   require_rx16(env);
   env.axi.profile = acceptance_profile();
-  JobSpec spec = job_shape(16, 8, 8, 12, 0, kNumPrb, 6);
-  spec.snr_db = 25;
-  env.log.info("slot job: 273 PRBs, 16x8, 256-QAM, S = 12, two occasions");
+  env.log.info(fmt("%s: %s", what.c_str(), spec.describe().c_str()));
   env.write(kRegCtrl, kCtrlEnable | kCtrlPerfClear);
-  run_job_list(env, {spec}, "16x8 slot job");
+  run_job_list(env, {spec}, what);
   if (on_stand_in(env)) {
     // The stand-in has no QR engine or equalizer timing, so only the results count here
     env.log.info(fmt("model stand-in: results checked only; the limits of 184000 cycles and 85%% "
@@ -657,7 +714,46 @@ TB_TEST(perf_slot_rx16, 2000000) {
                      env.jobs.back().record[5]));
     return;
   }
-  check_slot_perf(env, "16x8 slot job");
+  check_slot_perf(env, what, busy_limit);
+}
+
+JobSpec slot_job(int m) {
+  JobSpec spec = job_shape(m, 8, 8, 12, 0, kNumPrb, 6);
+  spec.snr_db = 25;
+  return spec;
+}
+
+// INTERP with DMRS at slot symbols 2 and 11
+JobSpec interp_slot_job(int m) {
+  JobSpec spec = slot_job(m);
+  spec.interp = true;
+  linear_weights(spec, spec.s, 2, 11);
+  return spec;
+}
+
+}  // namespace
+
+TB_TEST(perf_slot_rx16, 2000000) { run_slot_job(env, slot_job(16), "16x8 slot job", true); }
+
+TB_TEST(perf_slot_rx16_interp, 2000000) {
+  run_slot_job(env, interp_slot_job(16), "16x8 INTERP slot job", true);
+}
+
+// The slot jobs of the 8-antenna build, run on the 16-antenna build
+
+TB_TEST(perf_slot_8x8_rx16, 2000000) {
+  run_slot_job(env, slot_job(8), "8x8 slot job on the 16-antenna build", false);
+}
+
+TB_TEST(perf_slot_interp_8x8_rx16, 2000000) {
+  run_slot_job(env, interp_slot_job(8), "8x8 INTERP slot job on the 16-antenna build", false);
+}
+
+TB_TEST(perf_slot_irc_8x8_rx16, 2000000) {
+  JobSpec spec = slot_job(8);
+  spec.irc = true;
+  spec.covariance = Covariance::kEstimated;
+  run_slot_job(env, spec, "8x8 IRC slot job on the 16-antenna build", false);
 }
 
 // Jobs with M of at most 8 on both builds

@@ -102,8 +102,23 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: slot job at 16 x 8 | at most 184,000 cycles | 161,173 cycles | test (tb_rx16/perf_slot_rx16) |
 | 16-antenna build: QR engine busy, same job | at least 85% | 99.0% | test (tb_rx16/perf_slot_rx16) |
 | 16-antenna build: equalizer busy, same job | at least 85% | 97.6% | test (tb_rx16/perf_slot_rx16) |
+| 16-antenna build: INTERP slot job at 16 x 8, DMRS at symbols 2 and 11 | at most 184,000 cycles | 161,106 cycles | test (tb_rx16/perf_slot_rx16_interp) |
+| 16-antenna build: QR engine busy, same job | at least 85% | 99.1% | test (tb_rx16/perf_slot_rx16_interp) |
+| 16-antenna build: equalizer busy, same job | at least 85% | 97.6% | test (tb_rx16/perf_slot_rx16_interp) |
+| 16-antenna build: slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,681 cycles, QR engine 99.1%, equalizer 97.9% | test (tb_rx16/perf_slot_8x8_rx16) |
+| 16-antenna build: INTERP slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,548 cycles, QR engine 99.2%, equalizer 97.9% | test (tb_rx16/perf_slot_interp_8x8_rx16) |
+| 16-antenna build: IRC slot job at 8 x 8 | at most 184,000 cycles, busy reported | 161,346 cycles, QR engine 93.7%, equalizer 97.5% | test (tb_rx16/perf_slot_irc_8x8_rx16) |
+| 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 314 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
 | 16-antenna build: QR pair at 16 x 8 | at most 640 cycles | 496 cycles | test (unit/qrd.RX16=1) |
 | 16-antenna build: symbol error, 2,000 channels of 9 to 16 antennas | at most -40 dB | -55.9 dB | accuracy RX16=1 |
+| 16-antenna build: LLR sign agreement, float LLR above 1 | at least 99.9% | 100.0000% of 1,230,544 bits | accuracy RX16=1 |
+| 16-antenna build: SINR against NumPy, 0 to 30 dB | within 0.5 dB | 0.136 dB worst, 11,261 layers | accuracy RX16=1 |
+| 16-antenna build: zero LLRs whose float LLR is at least 1 | none | 8 of 1,436,441 (known issue) | accuracy RX16=1 |
+| 16-antenna build: interpolated symbol error, 2,000 PRBs of 9 to 16 antennas | at most -40 dB | -55.9 dB | accuracy RX16=1 |
+| 16-antenna build: interpolated LLR sign agreement | at least 99.9% | 99.9966% of 979,071 bits | accuracy RX16=1 |
+| 16-antenna build: error at 20 to 30 dB SNR, interpolation against nearest occasion, 100 to 500 Hz | lower | lower by 2.0 to 4.2 dB | accuracy RX16=1 |
+| 16-antenna build: the same at 0 Hz with exact H | equal | none of 190 PRBs differs | accuracy RX16=1 |
+| 16-antenna build: internal ranges, shapes 9 x 1 to 16 x 8 | within their formats | all within | ranges RX16=1 |
 | IRC slot job, same shape | at most 184,000 cycles | 161,736 cycles | test (perf_slot_irc) |
 | QR engine busy, IRC slot job | at least 85% | 98.8% | test (perf_slot_irc) |
 | Equalizer busy, IRC slot job | at least 85% | 97.2% | test (perf_slot_irc) |
@@ -153,14 +168,18 @@ build has not been synthesized or laid out as a whole.
 - The 16-antenna build runs MMSE and INTERP jobs, and IRC with M above 8 is
   not built: such a descriptor is invalid on that build. Its units have not
   been through make synth or make pnr, make elab checks only the 8-antenna
-  build, no INTERP slot job at 16 x 8 has been run, and its coverage has
-  not been measured. `make accuracy RX16=1`, `make ranges RX16=1` and
-  `make corners RX16=1` exit with a failure, because they find no IRC model
-  above 8 antennas, and accuracy at 16 antennas gives 8 zero LLRs whose
-  float LLR is at least 1 (all 256-QAM at 20 to 30 dB), the cause of the
-  8-antenna item below. Its other accuracy figures meet their targets:
-  symbol error -55.9 dB, LLR signs 100.0000% of 1,230,544 bits, SINR within
-  0.136 dB.
+  build, and its coverage has not been measured. `make accuracy RX16=1`,
+  `make ranges RX16=1` and `make corners RX16=1` run the MMSE and INTERP
+  sets of 9 to 16 antennas and the IRC sets of up to 8 antennas, and exit
+  with a failure on one line of their own, because IRC above 8 antennas is
+  not built and has no channel set. Every other figure of the three meets
+  its target or is a listed known issue.
+- 8 of 1,436,441 LLRs of the 16-antenna accuracy set with a float LLR of at
+  least 1 are output as zero, for the reason of the 8-antenna item below.
+  All are 256-QAM at 23.9 to 28.4 dB float SINR with a float LLR of 1.0 to
+  1.8 units. There an LSB of x moves the LLR by 1.2 to 3.3 units, the
+  model's x lies 0.37 to 0.51 LSB from the float x, and the float LLR at the
+  model's x is 0.23 to 0.50 units (make accuracy RX16=1).
 - oyx_wht's standard-cell area is 16.1% of the block's, against at most 10%,
   and this release has no factor schedule or whitening arithmetic that meets
   it (physical design guide, section Area of the whitening unit).
