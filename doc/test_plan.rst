@@ -1364,9 +1364,9 @@ Results
 16-antenna build, followed by ``make -C dv/tb cross`` on the RTL of both
 builds. On the RTL every one of its 44 runs passes, the cross-build
 comparison matches on 54 of 54 jobs, and ``perf_slot_rx16`` takes 161,173
-cycles with the QR engine busy 99.0% and the equalizer busy 97.6%. The list
-took 95 seconds on one core of the RTL build, 28 seconds before the slot jobs
-of ``perf_slot_rx16_interp`` and the three 8x8 jobs, the recovery mixes and
+cycles with the QR engine busy 99.0% and the equalizer busy 97.6%. Its runs,
+one after another on one core, took 80 seconds, against 25 seconds before
+``perf_slot_rx16_interp``, the three 8x8 slot jobs, the recovery mixes and
 the kill sweeps were added. The five slot jobs take about 3 seconds each and
 the three kill sweeps 9 to 12 seconds each, of 98 to 108 kills.
 
