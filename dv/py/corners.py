@@ -7,6 +7,7 @@ import sys
 
 import numpy as np
 
+import accuracy
 import oyx_model
 import reference
 
@@ -514,13 +515,13 @@ def main():
         print(f"corners: {label} ({name}), worst x error {got:.1f} dB, known {figure:.1f} dB, "
               f"bound {bound:.1f} dB: {'pass' if ok else 'FAIL, worse than known'}")
         worse += 0 if ok else 1
+    # The IRC corners have M of at most 8, so they run on both builds
+    failures += irc_corners()
     if wide:
         import irc16
         irc_failures = irc_corners(irc16.corner_prbs(), irc16.IRC_RX16_CORNER_SEED, "corners IRC RX16")
         print(f"corners IRC RX16: {irc_failures} PRBs failed")
         failures += irc_failures
-    else:
-        failures += irc_corners()
     failures += interp_corners(wide)
     return 1 if failures or worse else 0
 

@@ -497,13 +497,14 @@ def main():
     def irc_set():
         return (prb for _, prb in reference.interference_set(args.irc_prbs, accuracy.RE_PER_CHANNEL))
 
+    # The IRC set and corners have M of at most 8, so they run on both builds
+    print(f"\nranges IRC: interference channel set, {args.irc_prbs} PRBs, seed {reference.IRC_SEED}"
+          + (", M of at most 8" if wide else ""))
+    irc_failures = irc_study("IRC set, received rms 4096", irc_set())
+    irc_failures += irc_study("IRC set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
+    irc_failures += irc_study("IRC corners", corners.irc_corner_prbs())
     if wide:
-        irc_failures = irc16_study(args.irc_prbs)
-    else:
-        print(f"\nranges IRC: interference channel set, {args.irc_prbs} PRBs, seed {reference.IRC_SEED}")
-        irc_failures = irc_study("IRC set, received rms 4096", irc_set())
-        irc_failures += irc_study("IRC set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
-        irc_failures += irc_study("IRC corners", corners.irc_corner_prbs())
+        irc_failures += irc16_study(args.irc_prbs)
 
     # Run the Doppler channel set with interpolated filters at two received levels
     interp_seed = reference.INTERP_RX16_SEED if wide else reference.INTERP_SEED

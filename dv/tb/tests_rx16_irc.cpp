@@ -587,7 +587,7 @@ TB_TEST(rx16_irc_reset_mid_slot, 8000000) {
 
 TB_TEST(rx16_irc_mix_random_recovery, 40000000) {
   require_irc16(env);
-  random_recovery(env, 0.6, 0.2, kLargestM);
+  random_recovery(env, 0.6, 0.2, 0.5);
 }
 
 }  // namespace tb
