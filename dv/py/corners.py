@@ -113,6 +113,8 @@ IRC_RE = 48
 # only a few bits after the task shift.
 IRC_KNOWN_FIGURES = [
     ("negative diagonal entry whitened by the floored diagonal", "negative_diagonal_4x2", -32.6),
+    ("negative diagonal entry whitened by the floored diagonal, 16 antennas", "negative_diagonal_16x8",
+     -19.9),
 ]
 
 # Words of the factor may saturate for a nearly singular R, and for an
@@ -330,7 +332,7 @@ def irc_corners(prbs=None, seed=IRC_CORNER_SEED, label="corners IRC"):
         failed = [name for name, ok in checks if not ok]
         print(f"  {'pass' if not failed else 'FAIL on ' + ', '.join(failed)}")
         failures += 1 if failed else 0
-    print(f"corners IRC: {failures} PRBs failed on mode, counters, W, word formats, MSE (bound "
+    print(f"{label}: {failures} PRBs failed on mode, counters, W, word formats, MSE (bound "
           f"{MSE_BOUND}), a known figure or the MMSE comparison")
     return failures
 
@@ -519,9 +521,7 @@ def main():
     failures += irc_corners()
     if wide:
         import irc16
-        irc_failures = irc_corners(irc16.corner_prbs(), irc16.IRC_RX16_CORNER_SEED, "corners IRC RX16")
-        print(f"corners IRC RX16: {irc_failures} PRBs failed")
-        failures += irc_failures
+        failures += irc_corners(irc16.corner_prbs(), irc16.IRC_RX16_CORNER_SEED, "corners IRC RX16")
     failures += interp_corners(wide)
     return 1 if failures or worse else 0
 

@@ -166,14 +166,27 @@ build has not been synthesized or laid out as a whole.
 ## Known issues
 
 - The 16-antenna build runs MMSE and INTERP jobs, and IRC with M above 8 is
-  not built: such a descriptor is invalid on that build. Its units have not
-  been through make synth or make pnr, make elab checks only the 8-antenna
-  build, and its coverage has not been measured. `make accuracy RX16=1`,
-  `make ranges RX16=1` and `make corners RX16=1` run the MMSE and INTERP
-  sets of 9 to 16 antennas and the IRC sets of up to 8 antennas, and exit
-  with a failure on one line of their own, because IRC above 8 antennas is
-  not built and has no channel set. Every other figure of the three meets
-  its target or is a listed known issue.
+  not built: such a descriptor is invalid on that build, and the model
+  refuses it while its IrcMaxM setting (kIrcMaxM in dv/model/oyx_model.h)
+  is 8. Its units have not been through make synth or make pnr, make elab
+  checks only the 8-antenna build, and its coverage has not been measured.
+  `make accuracy RX16=1`, `make ranges RX16=1` and `make corners RX16=1` run
+  the MMSE, INTERP and IRC sets of 9 to 16 antennas (IRC on the model's task
+  functions) and the IRC sets of up to 8 antennas. Every figure of the three
+  meets its target or is a listed known issue.
+- The top-level IRC tests of 9 to 16 antennas (dv/tb/tests_rx16_irc.txt) are
+  not in make test. They pass on the model stand-in
+  (`make -C dv/tb test-model RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt`)
+  and cannot pass on the RTL until the whitening unit at MaxM = 16 is built.
+- make corners RX16=1 misses the MSE bound on one IRC corner
+  (negative_diagonal_16x8). A 16 x 8 PRB whose covariance has one negative
+  diagonal entry is whitened by its diagonal with that entry raised to the
+  floor. The antenna is then weighted about 30 dB above the others, and
+  their rows of H~ keep only a few bits. Against floating point run on the
+  same rule, the equalized-symbol error of the eight layers is -19.9 to
+  -31.3 dB, and the MSE of seven layers misses the bound of 0.001. The 4 x 2
+  case of the same kind gives -32.6 dB. make corners RX16=1 checks the case
+  against its known figure of -19.9 dB and fails if it gets 0.5 dB worse.
 - 8 of 1,436,441 LLRs of the 16-antenna accuracy set with a float LLR of at
   least 1 are output as zero, for the reason of the 8-antenna item below.
   All are 256-QAM at 23.9 to 28.4 dB float SINR with a float LLR of 1.0 to
