@@ -1940,7 +1940,8 @@ void test_wide_desc() {
       {12, 6, false, false, true},  {15, 8, false, false, true},  {16, 8, false, false, true},
       {16, 1, false, false, true},  {16, 9, false, false, false}, {9, 9, false, false, false},
       {12, 13, false, false, false}, {3, 4, false, false, false}, {16, 0, false, false, false},
-      {8, 8, true, true, true},     {9, 1, true, false, false},   {16, 8, true, false, false},
+      {8, 8, true, true, true},     {9, 1, true, false, oyx::kIrcMaxM >= 9},
+      {16, 8, true, false, oyx::kIrcMaxM >= 16},
   };
   const oyx::Config narrow{8};
   const oyx::Config wide{16};
