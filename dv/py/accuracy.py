@@ -296,9 +296,12 @@ def mmse_part(args):
     print("    each zero LLR with the float LLR step per LSB of x and the model x error along the "
           "bit's axis, and the float |LLR| at the model's x")
     beyond_lsb = 0
-    for size, index, pos, sinr_db, qm, margin in sorted(zero_misses, key=lambda item: -item[0]):
+    for shown, (size, index, pos, sinr_db, qm, margin) in enumerate(
+            sorted(zero_misses, key=lambda item: -item[0])):
         step, error, at_model = margin
         beyond_lsb += 0 if abs(error) <= 1.0 and at_model < 1.0 else 1
+        if shown >= 10:
+            continue
         print(f"    channel {index} RE {pos[0]} layer {pos[1]} bit {pos[2]}: {reference.MOD_NAMES[qm]}, "
               f"float SINR {sinr_db:.1f} dB, float |LLR| {size:.2f} units, model 0; "
               f"{step:.2f} units per LSB, model x off by {error:+.2f} LSB, float |LLR| at the "
@@ -794,9 +797,9 @@ def irc_above_eight(prefix):
     if oyx_model.irc_model_built(16):
         print(f"\n{prefix} IRC above 8 antennas: FAIL, the model takes IRC with M above 8, but "
               "this script has no channel set for it")
-    else:
-        print(f"\n{prefix} IRC above 8 antennas: FAIL, not built: the model refuses IRC with M above 8, "
-              "so its channel set cannot run")
+        return ["IRC above 8 antennas (no channel set)"]
+    print(f"\n{prefix} IRC above 8 antennas: FAIL, not built: the model refuses IRC with M above 8, "
+          "so its channel set cannot run")
     return ["IRC above 8 antennas (not built)"]
 
 
