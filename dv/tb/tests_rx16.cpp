@@ -564,6 +564,7 @@ TB_TEST(rx16_corners_edges, 20000000) {
   std::vector<JobSpec> specs;
   for (const Corner& corner : corners) {
     for (const int n : {8, 2}) {
+      env.log.info(fmt("%s at 16x%d", corner.name, n));
       for (const Placement& placement : placements) {
         const int count = static_cast<int>(env.rng.range(1, 2));
         JobSpec spec = job_shape(16, n, random_qm(env), placement.s,
