@@ -1357,6 +1357,23 @@ The stand-in stops the reads of a job at its first read error, as it does at
 a kill, so that a read error in the middle of a slot job keeps to the read
 bound of the per-job bus check.
 
+Floating point
+~~~~~~~~~~~~~~
+
+``make accuracy RX16=1``, ``make ranges RX16=1`` and ``make corners RX16=1``
+run the channel sets of the 16-antenna build: the MMSE set and the Doppler
+set of INTERP with M from 9 to 16, the 16-antenna corner tasks, and the IRC
+set and IRC corners, whose M is at most 8. IRC with M above 8 is not built,
+so each of the three prints a failure line of its own for it and exits with
+a failure. Every other figure meets its target or is a listed known issue.
+
+Each zero LLR of figure (d) is printed with the float LLR step per LSB of x,
+the model's x error and the float LLR at the model's x. A run accepts the
+count listed in ``dv/known_issues.txt`` (``accuracy``, and ``accuracy_rx16``
+with RX16=1) only when every zero lies within one LSB of x of the float x
+and has a float LLR below 1 unit at the model's x, so that the 8 fraction
+bits of x explain it.
+
 Results
 ~~~~~~~
 
