@@ -1357,6 +1357,89 @@ The stand-in stops the reads of a job at its first read error, as it does at
 a kill, so that a read error in the middle of a slot job keeps to the read
 bound of the per-job bus check.
 
+Floating point
+~~~~~~~~~~~~~~
+
+``make accuracy RX16=1``, ``make ranges RX16=1`` and ``make corners RX16=1``
+run the channel sets of the 16-antenna build: the MMSE set and the Doppler
+set of INTERP with M from 9 to 16, the 16-antenna corner tasks, the IRC set
+and IRC corners of up to 8 antennas, and the IRC set and IRC corners of 9 to
+16 antennas. The last two run the model's task functions, so they run while
+the descriptor rule still refuses IRC above 8 antennas. Every figure meets
+its target or is a listed known issue.
+
+The 16-antenna IRC set has 2,000 PRBs on seed 2167, ten of every sixteen at
+16 x 8, 16 x 4 or 12 x 6, with 1 to 8 interfering streams at -10 to 30 dB
+over the noise, SNR 0 to 30 dB, and R exact or estimated from 24 samples.
+Its IRC corners (seed 4067) are a zero R, an R without a positive diagonal
+entry, a rank-one R, the indefinite R of the design review in three of 16
+antennas, one negative diagonal entry, R = s2 I against the MMSE task at s2,
+and eight strong interferers. The rank-one R at 16 x 4 takes the diagonal
+rule, because the rounding residue below its floored pivots makes a later
+pivot indefinite, and its float reference takes the same rule.
+
+Each zero LLR of figure (d) is printed with the float LLR step per LSB of x,
+the model's x error and the float LLR at the model's x. A run accepts the
+count listed in ``dv/known_issues.txt`` (``accuracy``, and ``accuracy_rx16``
+with RX16=1) only when every zero lies within one LSB of x of the float x
+and has a float LLR below 1 unit at the model's x, so that the 8 fraction
+bits of x explain it.
+
+IRC above 8 antennas
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/tests_rx16_irc.txt`` lists the top-level IRC tests of 9 to 16
+antennas, each bit-exact against the model. They are not in ``make test``
+until the whitening unit at MaxM = 16 is built. Each test first checks that
+the model setting takes IRC above 8 antennas, and fails at once otherwise.
+The model takes it once kIrcMaxM in ``dv/model/oyx_model.h`` is 16. Before
+that, ``IRC16=1`` on the make of ``dv/tb`` expects such jobs, with a build
+folder of its own::
+
+   make -C dv/tb test-model RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Case
+   * - ``perf_slot_rx16_irc``
+     - 273 PRBs, 16 x 8, 256-QAM, 12 symbols, two occasions, estimated R,
+       under the acceptance profile: at most 184,000 cycles and both busy
+       figures at least 85% on the RTL, results only on the stand-in
+   * - ``rx16_irc_shapes_m9_12``, ``rx16_irc_shapes_m13_16``
+     - every N from 1 to 8 at each M, twice, rotating through every
+       modulation, one and two occasions, INTERP and exact or estimated R
+   * - ``rx16_irc_max_latency``
+     - every read at 200 cycles: a 24-PRB 16 x 8 IRC job, one-PRB jobs of
+       other shapes behind it, then the 16 x 8 job again
+   * - ``rx16_irc_mix_every_shape``
+     - every shape from 1 x 1 to 16 x 8 in random order, back to back, half
+       of them IRC and about a third of the others INTERP
+   * - ``rx16_irc_corner_*``, ``rx16_irc_record_counts``
+     - zero R, no positive diagonal entry, rank-one R, indefinite R and a
+       negative diagonal entry, each followed by an ordinary IRC job, and
+       PRBs of every kind in one job
+   * - ``rx16_irc_identity_vs_mmse``
+     - R = s2 I against the MMSE job at s2 on the same H and samples, within
+       -40 dB through the model, then both bit-exact on the block
+   * - ``rx16_irc_err_cov_{first,middle,last}_{slverr,decerr}``,
+       ``rx16_irc_err_h_{slverr,decerr}``
+     - an error on beat 0, 17 or 33 of the 34 covariance beats, or on an H
+       beat, of a 16 x 8 slot job in mid-slot, with jobs behind it and a
+       bit-exact job after
+   * - ``rx16_irc_abort_two_factors``, ``rx16_irc_soft_reset_two_factors``
+     - the kill comes once the covariance of a PRB is in while the LLRs of
+       at least one earlier PRB are not all requested, so that two factors
+       are due
+   * - ``rx16_irc_reset_mid_slot``, ``rx16_irc_mix_random_recovery``
+     - rst_ni in mid-slot, and the recovery mix with half its jobs above 8
+       antennas
+
+The stand-in starts a job only when the one ahead has ended, so the checks
+that jobs behind a read error have started apply to the RTL alone.
+
 Results
 ~~~~~~~
 
@@ -1393,6 +1476,11 @@ the three kill sweeps 9 to 12 seconds each, of 98 to 108 kills.
      - 180 of 180 pass
    * - ``make -C dv/tb selftest`` on the 8-antenna stand-in
      - 55 of 55 pass, 13 of 13 faults caught
+   * - ``tests_rx16_irc.txt`` on the 16-antenna stand-in with ``IRC16=1``
+     - 28 of 28 pass
+   * - ``tests_rx16_irc.txt`` on the 16-antenna stand-in with kIrcMaxM set
+       to 16
+     - 28 of 28 pass, and the group ``rx16`` of ``tests_rx16.txt`` 14 of 14
 
 Reduced layout sizes
 --------------------
