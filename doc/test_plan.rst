@@ -1416,7 +1416,7 @@ folder of its own::
        other shapes behind it, then the 16 x 8 job again
    * - ``rx16_irc_mix_every_shape``
      - every shape from 1 x 1 to 16 x 8 in random order, back to back, half
-       of them IRC and about a third of the others INTERP
+       of them IRC and about a quarter with INTERP
    * - ``rx16_irc_corner_*``, ``rx16_irc_record_counts``
      - zero R, no positive diagonal entry, rank-one R, indefinite R and a
        negative diagonal entry, each followed by an ordinary IRC job, and
