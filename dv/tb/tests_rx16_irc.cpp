@@ -45,7 +45,7 @@ JobSpec irc_shape(int m, int n, int qm, int s, int prb_start, int prb_count, int
   return spec;
 }
 
-// Give an IRC job 1 to 8 interfering streams and a covariance of the drawn kind
+// Give an IRC job 1 to 8 interfering streams and a covariance of the given kind
 void draw_interference(Env& env, JobSpec& spec, Covariance covariance) {
   spec.irc = true;
   spec.covariance = covariance;
