@@ -1404,9 +1404,9 @@ below the largest diagonal entry. The derived bounds are:
      - -44 to 32
 
 The folded exponent X' is saturated to 8 bits at both sizes. These bounds
-are derived, not measured. The model is being extended to 16 antennas, and
-neither the re-measurement of the floor and the W and exponent ranges with
-the model nor the range study at M = 16 has been run.
+are derived. make ranges RX16=1 measures the quantities on the 16-antenna IRC
+set, and every value it finds lies inside them (test plan, section The
+16-antenna build).
 
 DMA
 ~~~

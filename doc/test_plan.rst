@@ -1440,6 +1440,59 @@ folder of its own::
 The stand-in starts a job only when the one ahead has ended, so the checks
 that jobs behind a read error have started apply to the RTL alone.
 
+``make ranges RX16=1`` runs the 16-antenna IRC set at a received rms of 4096
+and of 16 and its corners, and measures the smallest pivot of each CHOLESKY
+PRB against its largest diagonal entry. No quantity leaves its format. The
+factor words of floored and DIAGONAL PRBs saturate, as the Arithmetic
+section allows. The figures against the bounds of the microarchitecture
+document, section Whitening at MaxM = 16, are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Rms 4096
+     - Rms 16
+     - Bound at M = 16
+   * - PRB exponent e
+     - 9 to 16
+     - 17 to 22
+     - 7 to 22
+   * - pivot shift u_i
+     - 1 to 8
+     - 1 to 11
+     - 1 to 11
+   * - Wx parts
+     - within 490,637
+     - within 9,466,988 (saturated in one PRB with a floored pivot)
+     - 24-bit saturation
+   * - wsum, wa
+     - at most 3,716,465, at most 22
+     - at most 8,897,463, at most 24
+     - at most 2^28, at most 29
+   * - task shift k_t
+     - 3 to 14
+     - -2 to 15
+     - 4 - e to 15
+   * - fold shift sh
+     - 10 to 19
+     - 10 to 22
+     - -14 to 29
+   * - X' before sat_8
+     - -22 to -12
+     - -14 to -6
+     - 8 bits
+   * - smallest pivot against the largest diagonal entry
+     - -43.0 dB at M = 16, -36.4 dB at M = 9
+     - 
+     - floor at -60.2 dB
+
+On the 8-antenna IRC set the smallest pivot is -38.7 dB, so the floor keeps
+17 dB of margin at 16 antennas against 21.5 dB at 8. At a received rms of
+16, R holds small integers, and 1,680 of the 2,000 PRBs of the 16-antenna
+set take the diagonal rule, against 296 of the 468 PRBs of 8 antennas in the
+8-antenna set.
+
 Results
 ~~~~~~~
 
