@@ -1464,7 +1464,7 @@ document, section Whitening at MaxM = 16, are:
      - 1 to 11
    * - Wx parts
      - within 490,637
-     - within 9,466,988 (saturated in one PRB with a floored pivot)
+     - within 9,466,988, saturated in one floored or DIAGONAL PRB
      - 24-bit saturation
    * - wsum, wa
      - at most 3,716,465, at most 22
@@ -1487,11 +1487,12 @@ document, section Whitening at MaxM = 16, are:
      - 
      - floor at -60.2 dB
 
-On the 8-antenna IRC set the smallest pivot is -38.7 dB, so the floor keeps
-17 dB of margin at 16 antennas against 21.5 dB at 8. At a received rms of
+On the 8-antenna IRC set, which make ranges also runs, the smallest pivot
+is -38.7 dB, so the floor keeps 17 dB of margin at 16 antennas against
+21.5 dB at 8 antennas. At a received rms of
 16, R holds small integers, and 1,680 of the 2,000 PRBs of the 16-antenna
-set take the diagonal rule, against 296 of the 468 PRBs of 8 antennas in the
-8-antenna set.
+set take the diagonal rule, against 815 of the 2,000 PRBs of 1 to 8
+antennas in the 8-antenna set.
 
 Results
 ~~~~~~~

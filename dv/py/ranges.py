@@ -230,10 +230,15 @@ def irc16_study(count):
     failures += irc_study("IRC RX16 set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
     failures += irc_study("IRC RX16 corners", irc16.corner_prbs())
 
-    # Smallest pivot of each CHOLESKY PRB against its largest diagonal entry, both in units of 2^(-2e)
+    pivot_margins("IRC RX16 set", irc_set())
+    return failures
+
+
+def pivot_margins(label, prbs):
+    """Smallest pivot of each CHOLESKY PRB against its largest diagonal entry, by M."""
     margins = {}
     floored = 0
-    for prb in irc_set():
+    for prb in prbs:
         m = prb["m"]
         oyx_model.ranges_start()
         out = oyx_model.run_irc_prb(prb["r"], prb["h"], prb["qm"], prb["y"])
@@ -241,9 +246,11 @@ def irc16_study(count):
         if out["mode"] != "CHOLESKY" or "irc_D" not in table:
             continue
         floored += out["irc_floored"]
+
+        # Both in units of 2^(-2e)
         d_max = max(int(np.real(prb["r"][reference.lower_index(i, i)])) for i in range(m)) * 4 ** out["e"]
         margins.setdefault(m, []).append(10 * np.log10(table["irc_D"][0] / d_max))
-    print("\nIRC RX16 set: smallest pivot after the floor against the largest diagonal entry, "
+    print(f"\n{label}: smallest pivot after the floor against the largest diagonal entry, "
           "floor at -60.2 dB")
     print(f"{'M':>3} {'PRBs':>6} {'min dB':>8} {'1% dB':>8} {'median dB':>10} {'within 10 dB of the floor':>26}")
     for m in sorted(margins):
@@ -252,7 +259,6 @@ def irc16_study(count):
         print(f"{m:>3} {values.size:>6} {values.min():>8.1f} {np.percentile(values, 1):>8.1f} "
               f"{np.median(values):>10.1f} {near:>26}")
     print(f"CHOLESKY PRBs with a floored pivot: {floored}")
-    return failures
 
 
 def scaled_prbs(prbs, amplitude):
@@ -503,6 +509,7 @@ def main():
     irc_failures = irc_study("IRC set, received rms 4096", irc_set())
     irc_failures += irc_study("IRC set, received rms 16", scaled_prbs(irc_set(), 1 / 256))
     irc_failures += irc_study("IRC corners", corners.irc_corner_prbs())
+    pivot_margins("IRC set", irc_set())
     if wide:
         irc_failures += irc16_study(args.irc_prbs)
 
