@@ -29,7 +29,8 @@ TB_DIR := $(ROOT)/dv/tb
 MODEL_DIR := $(ROOT)/dv/model
 TB_SRCS := $(addprefix $(TB_DIR)/,main.cpp env.cpp axi_slave.cpp stimulus.cpp scenario.cpp tests.cpp \
   tests_meet.cpp tests_reset.cpp tests_mix.cpp tests_sat.cpp tests_irc.cpp tests_irc_sat.cpp \
-  tests_interp.cpp tests_interp_err.cpp tests_kill_iq.cpp tests_interp_rate.cpp tests_rx16.cpp)
+  tests_interp.cpp tests_interp_err.cpp tests_kill_iq.cpp tests_interp_rate.cpp tests_rx16.cpp \
+  tests_rx16_cov.cpp)
 TB_HDRS := $(wildcard $(TB_DIR)/*.h) $(MODEL_DIR)/oyx_model.h $(ROOT)/sw/oyx_regs.h
 MODEL_SRCS := $(MODEL_DIR)/oyx_model.cpp
 SIM_F := $(ROOT)/rtl/oyx_sim.f

@@ -128,7 +128,7 @@ module oyx_cover
   logic [3:0] writes_q;
   logic [1:0] read_open_q;
   logic [PrbW-1:0] last_count_q;
-  logic [DimW-1:0] last_n_q;
+  logic [3:0] last_n_q;
   logic [EndsKept-1:0][BeatAddrW-1:0] block_end_q;
   logic [EndsKept-1:0] block_end_valid_q;
 
@@ -188,10 +188,11 @@ module oyx_cover
   assign layer_change = desc_take && !desc_entry.flushed && last_count_q == PrbW'(1) &&
       desc_entry.words[1][7:4] != last_n_q;
 
-  // Shapes and modulation orders taken by the QR side
-  logic [2*DimW-1:0] pair_shape;
+  // Shapes and modulation orders taken by the QR side. M and N are kept to four
+  // bits so that the bins read the same in both builds, and M above 8 falls in none.
+  logic [7:0] pair_shape;
 
-  assign pair_shape = {pair_job.m, pair_job.n};
+  assign pair_shape = {pair_job.m[3:0], pair_job.n[3:0]};
 
   covergroup pair_cg @(posedge clk_i iff (rst_n && pair_take && !pair.killed));
     shape: coverpoint pair_shape {
