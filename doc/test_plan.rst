@@ -39,6 +39,9 @@ Running the plan
    * - ``make coverage``
      - Every top-level test on a coverage build, then the line, branch and
        cover-point report described below
+   * - ``make coverage RX16=1``
+     - The same for the tests of the 16-antenna build, described under
+       Coverage of the 16-antenna build. The CI script does not run it.
    * - ``make model``
      - The model self-test against a double-precision QR and MMSE
    * - ``make accuracy``, ``make corners``
@@ -76,7 +79,9 @@ Coverage
 with Verilator line and user coverage and with the cover points of
 ``dv/tb/oyx_cover.sv`` and the ``dv/tb/oyx_cover_*.sv`` files, which are bound
 into the design. It runs the tests of ``dv/tb/tests.txt`` four at a time (set
-``COV_JOBS`` to change that), merges the counts with ``verilator_coverage``,
+``JOBS`` on the make line or ``COV_JOBS`` in the environment to change that,
+which also sets the compile jobs of the build), merges the counts with
+``verilator_coverage``,
 and prints the figures for each RTL file and in total, then every cover point
 with the tests that hit it. The missed points and the annotated sources are
 left in ``build/cov``.
@@ -144,6 +149,148 @@ every line of ``dv/tb/tests.txt``, the runs listed in
    * - Cover points
      - every reachable point
      - 143 of 143, and none of the 16 unreachable points hit
+
+Coverage of the 16-antenna build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make coverage RX16=1`` measures the 16-antenna build the same way. It
+verilates the design with ``OYX_RX16`` defined into ``build/tb_cov_rx16``,
+runs every line of ``dv/tb/tests_rx16.txt``, of any other
+``dv/tb/tests_rx16*.txt`` list and of the lists that ``RX16_TESTS`` names in
+the Makefile, and leaves its results in ``build/cov_rx16``. The cover points
+of ``dv/tb/oyx_cover_rx16.sv`` watch signals that exist only at MaxM = 16, so
+that file binds them in this build alone and the 8-antenna run never sees
+them. Every other cover file is bound in both builds.
+
+The target is set per unit, for the units that the 16-antenna build changes,
+and the same exclusion file applies. The run fails when the lines or the
+branches of one of these units are below 90%, when an ``rx16_`` cover point
+is not hit, when an unreachable point is hit, when a test fails, or when an
+exclusion matches nothing. The totals over every file and the cover points
+that both builds share are printed but not required in this run, because the
+16-antenna list leaves out the register, meet and recovery tests of
+``dv/tb/tests.txt`` that reach many of them. The 8-antenna run requires
+them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 34 42
+
+   * - Cover point
+     - Hit when
+     - Tests that hit it
+   * - ``rx16_qrd_p1_one_row``, ``rx16_qrd_p2_one_row``
+     - A pass 1 or pass 2 lane cycle of ``oyx_qrd_seq`` carries one row,
+       which happens in the last lane cycle of a pass over an odd number of
+       rows (M + i + 1)
+     - Every test that runs a job, for example ``rx16_shapes_m9_12``
+   * - ``rx16_qrd_stream_one_row``
+     - A filter stream cycle carries row M - 1 alone, at odd M
+     - ``rx16_interp_lanes``, ``rx16_shapes_m9_12`` and others
+   * - ``rx16_iq_split_inside_re``
+     - ``oyx_dma_rd`` cuts an IQ command of 24 beats (two beats per RE) at
+       4 KB after an odd number of beats, between the two beats of one RE
+     - ``rx16_iq_4k_split``, and random layouts in most tests
+   * - ``rx16_iq_split_between_res``
+     - The same cut after an even number of beats, between two REs
+     - ``rx16_queue_full``, and random layouts in most tests
+   * - ``rx16_interp_lanes_1`` to ``rx16_interp_lanes_4``
+     - The last lane cycle of a row of a mixed symbol filter uses 1, 2, 3 or
+       4 of the four mixing lanes of ``oyx_eq_interp``, that is
+       (M - 1) mod 4 + 1
+     - ``rx16_interp_lanes``, ``rx16_mix_every_shape``
+   * - ``rx16_shape_16x8_to_1x1``
+     - The QR side takes a pair of a 1x1 job right after a pair of a 16x8
+       job
+     - ``rx16_b2b_one_prb_16x8``, ``rx16_queue_full``
+
+Two directed tests in ``dv/tb/tests_rx16_cov.cpp`` hold these points and the
+register branches that the other tests of the list miss:
+
+* ``rx16_queue_full`` queues 16 jobs while the block is disabled, one-PRB
+  16x8 jobs and 1x1 jobs in turn. Each IQ item of a 16x8 job crosses a 4 KB
+  boundary just before one of REs 1 to 8. With OVERFLOW enabled in
+  IRQ_ENABLE, the test writes every word of the window and then DESC_PUSH.
+  The push must get PSLVERR, ENTRIES must stay 16 and OVERFLOW must drive
+  irq_o until it is cleared. The jobs must then be bit-exact, and a push of
+  the window that was left unchanged must repeat the last job, which shows
+  that the writes to the full window were ignored.
+* ``rx16_interp_lanes`` runs one INTERP job at each M from 9 to 16, with N,
+  S and the PRB range drawn from the seed and weights that rise linearly
+  over the symbols, so that every symbol filter is mixed.
+
+The last run of ``make coverage RX16=1`` ran the 28 lines of
+``dv/tb/tests_rx16.txt`` and measured the figures below. Every test passed
+and every ``rx16_`` cover point was hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 36 21 21
+
+   * - Unit
+     - Files
+     - Lines
+     - Branches
+   * - oyx_regs
+     - ``oyx_regs.sv``
+     - 32 of 32 (100%)
+     - 44 of 44 (100%)
+   * - oyx_job
+     - ``oyx_job.sv``, ``oyx_job_*.sv``
+     - 107 of 109 (98.2%)
+     - 176 of 178 (98.9%)
+   * - oyx_dma
+     - ``oyx_dma.sv``, ``oyx_dma_*.sv``
+     - 78 of 78 (100%)
+     - 142 of 142 (100%)
+   * - oyx_aug
+     - ``oyx_aug*.sv``
+     - 94 of 94 (100%)
+     - 128 of 128 (100%)
+   * - oyx_qrd
+     - ``oyx_qrd*.sv``
+     - 83 of 83 (100%)
+     - 142 of 142 (100%)
+   * - oyx_filt
+     - ``oyx_filt*.sv``
+     - 57 of 57 (100%)
+     - 105 of 106 (99.1%)
+   * - oyx_fbuf
+     - ``oyx_fbuf.sv``
+     - 3 of 3 (100%)
+     - 10 of 10 (100%)
+   * - oyx_eq
+     - ``oyx_eq.sv``
+     - 39 of 39 (100%)
+     - 65 of 70 (92.9%)
+   * - oyx_eq_interp
+     - ``oyx_eq_interp*.sv``
+     - 40 of 40 (100%)
+     - 85 of 85 (100%)
+   * - oyx_eq_mac
+     - ``oyx_eq_mac.sv``
+     - 34 of 34 (100%)
+     - 9 of 10 (90.0%)
+   * - oyx_wht
+     - ``oyx_wht*.sv``
+     - 257 of 263 (97.7%)
+     - 387 of 398 (97.2%)
+
+Every unit meets the target, so no exclusion was added for this build. The
+points that it leaves unhit in these units are of three kinds:
+
+* Branches on a parameter of another setting, which are constant in this
+  build: the one-layer equalizer of the reduced layout size (five branches
+  of oyx_eq and one of oyx_eq_mac) and the one-row filter stage of the
+  8-antenna build (one branch of oyx_filt_row).
+* Cases that the meet, kill and recovery tests of ``dv/tb/tests.txt`` reach
+  and the 16-antenna list does not: a job started in the cycle of ABORT or
+  SOFT_RESET (two lines of oyx_job), the held bound of a killed job's IQ
+  reads (one branch of oyx_job_iq) and one branch of the W slots.
+* IRC cases, because the 16-antenna build runs IRC only up to 8 antennas and
+  its list runs IRC jobs only in ``cross_build`` and ``rx16_descriptors``:
+  the factor saturations and some whitening and staging arms (6 lines and 11
+  branches of oyx_wht).
 
 Use cases
 ---------

@@ -84,6 +84,7 @@ It runs the tests with `make --no-print-directory test`.
 | corners | Corner channels against floating point |
 | test | Unit and top-level tests, reduced layout sizes, the 16-antenna build |
 | coverage | Line, branch and cover-point coverage of the top-level tests |
+| coverage RX16=1 | The same for the 16-antenna build, per changed unit; not run by the CI script |
 | formal | SymbiYosys proofs |
 | mutants | Mutant table, each row run against its test |
 | ranges | Internal ranges against their formats |
@@ -124,6 +125,9 @@ It runs the tests with `make --no-print-directory test`.
 | RTL lines hit | at least 90% | 99.3% | coverage |
 | RTL branches hit | at least 90% | 98.8% | coverage |
 | Cover points | all | 143 of 143 reachable, 16 unreachable | coverage |
+| 16-antenna build: lines hit, each changed unit | at least 90% | 97.7% to 100% (oyx_wht lowest) | coverage RX16=1 |
+| 16-antenna build: branches hit, each changed unit | at least 90% | 90.0% to 100% (oyx_eq_mac lowest) | coverage RX16=1 |
+| 16-antenna build: its own cover points | all | 10 of 10 | coverage RX16=1 |
 | Proofs and covers | all pass | 16 of 16 | formal |
 | Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived | mutants |
 | Worst setup slack at WC before placement | no negative slack | +183 ps, TNS 0, commit 37b5a84 | synth |
@@ -153,8 +157,8 @@ build has not been synthesized or laid out as a whole.
 - The 16-antenna build runs MMSE and INTERP jobs, and IRC with M above 8 is
   not built: such a descriptor is invalid on that build. Its units have not
   been through make synth or make pnr, make elab checks only the 8-antenna
-  build, no INTERP slot job at 16 x 8 has been run, and its coverage has
-  not been measured. `make accuracy RX16=1`, `make ranges RX16=1` and
+  build, and no INTERP slot job at 16 x 8 has been run.
+  `make accuracy RX16=1`, `make ranges RX16=1` and
   `make corners RX16=1` exit with a failure, because they find no IRC model
   above 8 antennas, and accuracy at 16 antennas gives 8 zero LLRs whose
   float LLR is at least 1 (all 256-QAM at 20 to 30 dB), the cause of the
