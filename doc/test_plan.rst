@@ -126,12 +126,13 @@ RECIP input from 2^23 to 2^24 on the model.
 
 Coverage is measured on the top-level tests only. The unit testbenches and
 the runs at the reduced layout sizes are not counted, so the one-layer
-settings of oyx_eq and oyx_demap are among the 12 branch points that are not
+settings of oyx_eq and oyx_demap are among the 17 branch points that are not
 hit.
 
-The last run of ``make coverage``, in ``.ci/run`` on a clean clone, ran
-every line of ``dv/tb/tests.txt``, the runs listed in
-``dv/known_issues.txt`` among them, and measured the results below.
+The last run of ``make coverage``, with ``JOBS=2`` on a machine busy with
+other runs, ran the 188 lines of ``dv/tb/tests.txt``, all of which passed,
+and measured the results below. It took 24 minutes 44 seconds, of which
+``kill_reads_sweep`` alone took 9 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -142,10 +143,10 @@ every line of ``dv/tb/tests.txt``, the runs listed in
      - Measured by ``make coverage``
    * - Lines
      - at least 90%
-     - 1054 of 1059 (99.5%)
+     - 1079 of 1087 (99.3%)
    * - Branches
      - at least 90%
-     - 1423 of 1435 (99.2%)
+     - 1454 of 1471 (98.8%)
    * - Cover points
      - every reachable point
      - 143 of 143, and none of the 16 unreachable points hit
@@ -291,6 +292,12 @@ points that it leaves unhit in these units are of three kinds:
   its list runs IRC jobs only in ``cross_build`` and ``rx16_descriptors``:
   the factor saturations and some whitening and staging arms (6 lines and 11
   branches of oyx_wht).
+
+The run above started from an empty build folder, with ``JOBS=2`` on a
+machine of 8 cores that other runs kept at a load average of about 25. It
+took 5 minutes 58 seconds: 296 seconds to build, then 62 seconds for the 28
+runs and the report. The runs took 117 seconds together and the longest 11
+seconds. The CI script does not run this target.
 
 Use cases
 ---------
