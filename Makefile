@@ -85,9 +85,9 @@ ranges:
 corners:
 	$(MAKE) --no-print-directory -C dv/py corners
 
-# Line, branch and cover-point coverage over the top-level tests. With RX16=1 it
-# runs the 16-antenna lists on a coverage build of that build, and JOBS sets the
-# number of builds and runs at once
+# Line, branch and cover-point coverage over the top-level tests. RX16=1 runs the
+# 16-antenna lists on a coverage build of that build, and JOBS sets the compile
+# jobs and the number of tests run at once
 coverage:
 	scripts/coverage $(if $(filter 1,$(RX16)),--rx16) $(if $(JOBS),--jobs $(JOBS))
 
