@@ -161,7 +161,8 @@ runs every line of ``dv/tb/tests_rx16.txt``, of any other
 the Makefile, and leaves its results in ``build/cov_rx16``. The cover points
 of ``dv/tb/oyx_cover_rx16.sv`` watch signals that exist only at MaxM = 16, so
 that file binds them in this build alone and the 8-antenna run never sees
-them. Every other cover file is bound in both builds.
+them. Every other cover file is bound in both builds, so this run has 169
+cover points, the 159 of the 8-antenna run and the 10 below.
 
 The target is set per unit, for the units that the 16-antenna build changes,
 and the same exclusion file applies. The run fails when the lines or the
