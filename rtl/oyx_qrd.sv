@@ -243,10 +243,12 @@ module oyx_qrd
     // A hold row of either parity goes to the even multipliers
     assign hold_odd = (ctl2.op == LANE_HOLD) && ctl2.row[0];
 
+    // Zero the odd row of a lane cycle without one. The odd array may not have
+    // been read for it, and its product is dropped anyway.
     always_comb begin
       for (int j = 0; j < MaxN; j++) begin
         own[j][0] = hold_odd ? row_q[1][j] : row_q[0][j];
-        own[j][1] = row_q[1][j];
+        own[j][1] = ctl2.odd ? row_q[1][j] : '0;
         for (int h = 0; h < RowsPerCycle; h++) begin
           if (generated[h]) begin
             own[j][h] = '0;
