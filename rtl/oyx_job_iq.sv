@@ -295,8 +295,10 @@ module oyx_job_iq
     end
   end
 
-  // Hold the pair side's reach at its first step after the kill. That step can only be the
-  // pair in progress at the kill, and later pairs merely follow the IQ side.
+  // Freeze the pair side's reach at its first step made while kill_i is high. That step hands
+  // over the pair whose H reads began before the kill, if one was in progress. A pair started
+  // later stops at the IQ side's position, so counting its step would let the IQ reads widen
+  // their own bound.
   for (genvar s = 0; s < NumSlots; s++) begin : gen_reach
     assign reach[s] = reach_held_q[s] ? reach_q[s] : pair_pos_i[s];
 
@@ -326,8 +328,9 @@ module oyx_job_iq
     end
   end
 
-  // An address in the cycle of the kill counts as issued after it. The pair side may lead, and
-  // the job may then also read the IQ of every PRB whose H it had requested.
+  // A command counts as issued in the first cycle of its last AR burst, and as issued after
+  // the kill if kill_i is high then, which it is from the cycle after the kill cause. The pair
+  // side may lead, and the job may then also read the IQ of every PRB whose H it had requested.
   `OYX_ASSERT(
       killed_iq_bound_a,
       !(issued_q && kill_i[sent_slot]) || ({1'b0, sent_prb} <= bound_q[sent_slot]) || (sent_prb < reach[sent_slot]))
