@@ -659,8 +659,10 @@ it uses, which is 1 from SPLIT on with two occasions and 0 otherwise. A symbol
 item of an INTERP job carries 0, because its filter can be a mix of both
 occasions and SPLIT is ignored. oyx_demap passes the bit on, and oyx_pack reads
 it only on report items, so the bit of a symbol item reaches neither the LLRs
-nor the record. Assertion SymbolItemOccasion of oyx_eq checks the bit of every
-symbol item at the output FIFO against the job's TWO_OCC, INTERP and SPLIT.
+nor the record. At the output FIFO, assertion SymbolItemOccasion of oyx_eq
+checks that every symbol item of a job with INTERP set carries 0, and
+SymbolItemSplitOccasion checks the bit of every other symbol item against the
+job's TWO_OCC and SPLIT.
 
 A symbol filter is ready W + 4 cycles after its buffer has been freed, with
 W = N ceil(M/2) + 2 (ceil(N/2) - 1) lane cycles, because its first layer pair

@@ -737,14 +737,16 @@ module oyx_eq
     end
   end
 
-  // Find the occasion bit that a symbol item must carry
+  // Shape of the job of the symbol item at the output
   /* verilator lint_off UNUSEDSIGNAL */
   job_shape_t out_shape;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic       out_occ;
+  logic       out_symbol;
+  logic       out_split_occ;
 
   assign out_shape = shape_i[item_o.header.slot];
-  assign out_occ = out_shape.two_occ && !out_shape.interp && (item_o.header.sym >= out_shape.split);
+  assign out_symbol = item_valid_o && (item_o.header.kind == ITEM_SYMBOL);
+  assign out_split_occ = out_shape.two_occ && (item_o.header.sym >= out_shape.split);
 
   // Time the symbol filter that the MAC array waits for. Its fill of W lane
   // cycles, W = N ceil(M/L) + 2 (ceil(N/2) - 1) with L = InterpLanes (2, or
@@ -819,9 +821,9 @@ module oyx_eq
               32'(pending_q) == 32'(out_level) + 32'(first_beats) + 32'(hold_open_q))
   `OYX_ASSERT(SecondHalfFollows, (pipe_valid_q[MacStages-1] && hold_open_q) |-> last_meta.half)
   `OYX_ASSERT(SecondHalfOpen, (pipe_valid_q[MacStages-1] && last_meta.half) |-> hold_open_q)
-  `OYX_ASSERT(
-      SymbolItemOccasion,
-      (item_valid_o && (item_o.header.kind == ITEM_SYMBOL)) |-> (item_o.header.occ == out_occ))
+  `OYX_ASSERT(SymbolItemOccasion, (out_symbol && out_shape.interp) |-> !item_o.header.occ)
+  `OYX_ASSERT(SymbolItemSplitOccasion,
+              (out_symbol && !out_shape.interp) |-> (item_o.header.occ == out_split_occ))
   `OYX_ASSERT(MacFedInTime, mac_waits |-> (cycle_q < fill_end))
   `OYX_ASSERT(ReadOnlyAtIssue, sym_rd_en |-> issue)
   `OYX_ASSERT(SymbolFilterReady, sym_rd_en |-> sym_ready)
