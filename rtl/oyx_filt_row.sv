@@ -71,9 +71,12 @@ module oyx_filt_row
       assign entry_we[h] = entry_valid_i;
     end else begin : gen_odd
       assign entry_we[h] = entry_valid_i && entry_odd_i;
-    end
 
-    `OYX_ASSERT(EntryPairWritten, entry_we[h] |-> entry_we[0])
+      // Write the odd entry only where the layer has that row
+      `OYX_ASSERT(EntryPairWritten,
+                  entry_valid_i |-> (entry_we[h] ==
+                  ((DimW'(entry_index_i) + DimW'(1)) < slot_i[entry_slot_i].info.m)))
+    end
 
     oyx_ram_1r1w #(
         .Depth(EntryDepth),

@@ -234,7 +234,7 @@ module oyx_qrd
     end
 
     `OYX_ASSERT(OneStoreWriter, !(load_we && wb_we))
-    `OYX_ASSERT(OddWriteBackInPair, (wb_we && ctl7.odd) |-> store_we[0])
+    `OYX_ASSERT(OddWriteBackInPair, (wb_we && !ctl7.odd) |-> !store_we[1])
 
     // The generated identity row is the last row of its lane cycle
     assign generated[0] = ctl2.generated && !ctl2.odd;
