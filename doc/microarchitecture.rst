@@ -483,7 +483,8 @@ the task flags are kept in flops. A weight is kept in 20 bits, with we in bits
 19:15 and wm without its leading one in bits 14:0, so a zero weight is
 stored as 0.
 
-oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
+oyx_eq reads the IQ beats into a 128 x 256 register file, which sits with
+its write pointer, block base and beat count in oyx_eq_iqbuf, and returns a
 block's credits after its last read. For each pair it first sends the
 report items of both tasks, then one item per RE and layer pair. An issue
 stage reads two rows of the symbol filter (see Filter interpolation stage

@@ -63,6 +63,7 @@ rtl/oyx_filt.sv
 // Filter store, equalizer and demapper
 rtl/oyx_fbuf.sv
 rtl/oyx_eq_mac.sv
+rtl/oyx_eq_iqbuf.sv
 rtl/oyx_eq_interp_lane.sv
 rtl/oyx_eq_interp.sv
 rtl/oyx_eq.sv

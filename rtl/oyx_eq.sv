@@ -25,10 +25,7 @@ module oyx_eq
     input  logic            [NumBanks-1:0][1:0]           fbuf_singular_i,
     input  logic            [NumBanks-1:0][1:0]           fbuf_floored_i,
     input  logic                                          iq_beat_valid_i,
-    /* verilator lint_off UNUSEDSIGNAL */
-    // Only the data of an IQ beat is stored, the slot feeds a check only
     input  rd_beat_t                                      iq_beat_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic            [         5:0]                iq_credit_o,
     output logic                                          item_valid_o,
     output eq_item_t                                      item_o,
@@ -36,7 +33,6 @@ module oyx_eq
     output logic                                          busy_o
 );
 
-  localparam int unsigned IqAddrW = $clog2(IqBufBeats);
   localparam int unsigned IqLevelW = $clog2(IqBufBeats + 1);
   localparam int unsigned SamplePosW = $clog2(RePerPrb * MaxM);
   localparam int unsigned BlockBeatsW = $clog2(IqBlockBeats + 1);
@@ -51,8 +47,7 @@ module oyx_eq
   localparam int unsigned OutLevelW = $clog2(OutDepth + 1);
   localparam logic [ReW-1:0] LastRe = ReW'(RePerPrb - 1);
 
-  // An RE of more than 8 antennas takes two beats, read in one cycle from the
-  // even and the odd half of the IQ buffer
+  // An RE of more than 8 antennas takes two beats
   localparam bit TwoBeatRe = (MaxM > SamplesPerBeat);
 
   // Shift of the equalizer sum for a row exponent X is 15 - X, limited to
@@ -122,14 +117,6 @@ module oyx_eq
   logic                                       half_d;
   logic                                       half_q;
 
-  // IQ buffer pointers
-  logic        [       IqAddrW-1:0]           wr_ptr_d;
-  logic        [       IqAddrW-1:0]           wr_ptr_q;
-  logic        [       IqAddrW-1:0]           block_base_d;
-  logic        [       IqAddrW-1:0]           block_base_q;
-  logic        [      IqLevelW-1:0]           avail_d;
-  logic        [      IqLevelW-1:0]           avail_q;
-
   // Pipeline
   logic                                       read_valid_d;
   logic                                       read_valid_q;
@@ -168,9 +155,10 @@ module oyx_eq
   logic                                       block_free;
   logic                                       two_layers;
   logic                                       cur_task;
-  logic        [   BlockBeatsW-1:0]           beat_index;
+  logic        [    SamplePosW-4:0]           beat_index;
+  logic                                       two_beats;
   logic                                       iq_rd_en;
-  logic        [       IqAddrW-1:0]           iq_rd_addr;
+  logic                                       iq_rd_swap;
   cplx16_t     [          MaxM-1:0]           iq_rd_data;
   logic                                       beat_ready;
   logic                                       mac_item;
@@ -224,18 +212,10 @@ module oyx_eq
 
   // Find the beat of the current RE, and its second beat at a pitch of 16
   assign beat_index = sample_pos_q[SamplePosW-1:3];
-
-  if (TwoBeatRe) begin : gen_two_beat_ready
-    logic two_beats;
-
-    assign two_beats  = (pitch_q > PitchW'(SamplesPerBeat));
-    assign beat_ready = ((IqLevelW'(beat_index) + IqLevelW'(two_beats)) < avail_q);
-  end else begin : gen_one_beat_ready
-    assign beat_ready = (IqLevelW'(beat_index) < avail_q);
-  end
+  assign two_beats  = TwoBeatRe && (pitch_q > PitchW'(SamplesPerBeat));
 
   // Wait for the beat of the current RE and the filter of its symbol
-  assign mac_item = (phase_q == PHASE_SYMBOL) && !pair_q.pair.killed;
+  assign mac_item   = (phase_q == PHASE_SYMBOL) && !pair_q.pair.killed;
 
   always_comb begin
     can_issue = active_q;
@@ -303,7 +283,7 @@ module oyx_eq
   always_comb begin
     issue_ctl            = '0;
     issue_ctl.offset     = sample_pos_q[2:0];
-    issue_ctl.swap       = iq_rd_addr[0];
+    issue_ctl.swap       = iq_rd_swap;
     issue_ctl.ant_mask   = ant_mask_q;
     issue_ctl.pair_last  = last_beat && block_end && sym_done && prb_done;
     issue_ctl.free_beats = (last_beat && block_free) ? block_beats_q : '0;
@@ -364,19 +344,19 @@ module oyx_eq
       // Pad each RE to 1, 2, 4, 8 or 16 samples
       if (shape.m <= DimW'(1)) begin
         pitch_d       = PitchW'(1);
-        block_beats_d = BlockBeatsW'(2);
+        block_beats_d = BlockBeatsW'(iq_block_beats(1));
       end else if (shape.m <= DimW'(2)) begin
         pitch_d       = PitchW'(2);
-        block_beats_d = BlockBeatsW'(3);
+        block_beats_d = BlockBeatsW'(iq_block_beats(2));
       end else if (shape.m <= DimW'(4)) begin
         pitch_d       = PitchW'(4);
-        block_beats_d = BlockBeatsW'(6);
-      end else if (!TwoBeatRe || (shape.m <= DimW'(8))) begin
-        pitch_d       = PitchW'(8);
-        block_beats_d = BlockBeatsW'(12);
+        block_beats_d = BlockBeatsW'(iq_block_beats(4));
+      end else if (!TwoBeatRe || (shape.m <= DimW'(SamplesPerBeat))) begin
+        pitch_d       = PitchW'(SamplesPerBeat);
+        block_beats_d = BlockBeatsW'(iq_block_beats(SamplesPerBeat));
       end else begin
-        pitch_d       = PitchW'(16);
-        block_beats_d = BlockBeatsW'(24);
+        pitch_d       = PitchW'(2 * SamplesPerBeat);
+        block_beats_d = BlockBeatsW'(iq_block_beats(2 * SamplesPerBeat));
       end
     end else if (step) begin
       if (!lpair_done) begin
@@ -413,28 +393,6 @@ module oyx_eq
     if (clear_i) begin
       active_d = 1'b0;
       half_d   = 1'b0;
-    end
-  end
-
-  // Track IQ beats written and blocks finished
-  always_comb begin
-    wr_ptr_d     = wr_ptr_q;
-    block_base_d = block_base_q;
-    avail_d      = avail_q;
-
-    if (iq_beat_valid_i) begin
-      wr_ptr_d = wr_ptr_q + 1'b1;
-    end
-    if (step && block_free) begin
-      block_base_d = block_base_q + IqAddrW'(block_beats_q);
-    end
-    avail_d = avail_q + IqLevelW'(iq_beat_valid_i)
-            - ((step && block_free) ? IqLevelW'(block_beats_q) : '0);
-
-    if (clear_i) begin
-      wr_ptr_d     = '0;
-      block_base_d = '0;
-      avail_d      = '0;
     end
   end
 
@@ -531,9 +489,6 @@ module oyx_eq
       re_q         <= '0;
       sample_pos_q <= '0;
       half_q       <= 1'b0;
-      wr_ptr_q     <= '0;
-      block_base_q <= '0;
-      avail_q      <= '0;
       read_valid_q <= 1'b0;
       pipe_valid_q <= '0;
       pending_q    <= '0;
@@ -549,9 +504,6 @@ module oyx_eq
       re_q         <= re_d;
       sample_pos_q <= sample_pos_d;
       half_q       <= half_d;
-      wr_ptr_q     <= wr_ptr_d;
-      block_base_q <= block_base_d;
-      avail_q      <= avail_d;
       read_valid_q <= read_valid_d;
       pipe_valid_q <= pipe_valid_d;
       pending_q    <= pending_d;
@@ -608,72 +560,26 @@ module oyx_eq
 
   assign sym_rd_en   = issue && issue_meta.mac;
   assign sym_release = step && block_end && !pair_q.pair.killed;
-  assign iq_rd_addr  = block_base_q + IqAddrW'(beat_index);
   assign iq_rd_en    = sym_rd_en;
 
-  if (TwoBeatRe) begin : gen_iq_two_arrays
-    localparam int unsigned HalfAddrW = IqAddrW - 1;
-
-    logic                  even_we;
-    logic                  odd_we;
-    logic  [HalfAddrW-1:0] even_raddr;
-    logic  [HalfAddrW-1:0] odd_raddr;
-    beat_t                 even_data;
-    beat_t                 odd_data;
-
-    // Write each beat into the array of its address parity
-    assign even_we = iq_beat_valid_i && !wr_ptr_q[0];
-    assign odd_we = iq_beat_valid_i && wr_ptr_q[0];
-
-    // Read the beat at the RE's address and the one after it. The MAC array
-    // puts them back in order from the parity of the first.
-    assign odd_raddr = iq_rd_addr[IqAddrW-1:1];
-    assign even_raddr = iq_rd_addr[IqAddrW-1:1] + HalfAddrW'(iq_rd_addr[0]);
-
-    oyx_ram_1r1w #(
-        .Depth (IqBufBeats / 2),
-        .Width (AxiDataW),
-        .Slices(1)
-    ) u_iq_even (
-        .clk_i  (clk_i),
-        .we_i   (even_we),
-        .waddr_i(wr_ptr_q[IqAddrW-1:1]),
-        .wdata_i(iq_beat_i.data),
-        .re_i   (iq_rd_en),
-        .raddr_i(even_raddr),
-        .rdata_o(even_data)
-    );
-
-    oyx_ram_1r1w #(
-        .Depth (IqBufBeats / 2),
-        .Width (AxiDataW),
-        .Slices(1)
-    ) u_iq_odd (
-        .clk_i  (clk_i),
-        .we_i   (odd_we),
-        .waddr_i(wr_ptr_q[IqAddrW-1:1]),
-        .wdata_i(iq_beat_i.data),
-        .re_i   (iq_rd_en),
-        .raddr_i(odd_raddr),
-        .rdata_o(odd_data)
-    );
-
-    assign iq_rd_data = {odd_data, even_data};
-  end else begin : gen_iq_one_array
-    oyx_ram_1r1w #(
-        .Depth (IqBufBeats),
-        .Width (AxiDataW),
-        .Slices(1)
-    ) u_iq_buf (
-        .clk_i  (clk_i),
-        .we_i   (iq_beat_valid_i),
-        .waddr_i(wr_ptr_q),
-        .wdata_i(iq_beat_i.data),
-        .re_i   (iq_rd_en),
-        .raddr_i(iq_rd_addr),
-        .rdata_o(iq_rd_data)
-    );
-  end
+  oyx_eq_iqbuf #(
+      .IndexW(SamplePosW - 3)
+  ) u_iqbuf (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .clear_i        (clear_i),
+      .iq_beat_valid_i(iq_beat_valid_i),
+      .iq_beat_i      (iq_beat_i),
+      .free_i         (step && block_free),
+      .free_beats_i   (block_beats_q),
+      .pair_slot_i    (pair_q.pair.slot),
+      .index_i        (beat_index),
+      .two_beats_i    (two_beats),
+      .ready_o        (beat_ready),
+      .rd_en_i        (iq_rd_en),
+      .rd_swap_o      (iq_rd_swap),
+      .rd_data_o      (iq_rd_data)
+  );
 
   oyx_eq_mac #(
       .ShiftW(ShiftW),
@@ -699,17 +605,10 @@ module oyx_eq
   // Count beats held in the buffer and pairs not yet released, for the
   // checks only
 `ifndef SYNTHESIS
-  logic  [IqLevelW:0] held_q;
-  logic               hold_open_q;
-  logic  [       3:0] first_beats;
-  logic  [       1:0] open_pairs_q;
-  slot_t              beat_slot_q  [IqBufBeats];
-
-  always_ff @(posedge clk_i) begin
-    if (iq_beat_valid_i) begin
-      beat_slot_q[wr_ptr_q] <= iq_beat_i.slot;
-    end
-  end
+  logic [IqLevelW:0] held_q;
+  logic              hold_open_q;
+  logic [       3:0] first_beats;
+  logic [       1:0] open_pairs_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -833,20 +732,9 @@ module oyx_eq
   `OYX_ASSERT(
       StageReadsHeldBank,
       fbuf_rd_en_o |-> ((active_q && (fbuf_rd_addr_o.bank == pair_q.bank)) || (pair_valid_i && (fbuf_rd_addr_o.bank == pair_i.bank))))
-  `OYX_ASSERT(IqBeatNotNoise, iq_beat_valid_i |-> !iq_beat_i.is_noise)
   `OYX_ASSERT(IqBufferNotOverrun, 32'(held_q) <= IqBufBeats)
-  `OYX_ASSERT(AvailNotNegative, 32'(avail_q) <= IqBufBeats)
-  `OYX_ASSERT(BlockOfPairSlot,
-              (issue && block_free) |-> (beat_slot_q[block_base_q] == pair_q.pair.slot))
   `OYX_ASSERT(ReleaseOnlyOpenPair, release_q |-> (open_pairs_q != '0))
   `OYX_ASSERT(AtMostTwoBanks, 32'(open_pairs_q) <= NumBanks)
   `OYX_ASSERT(PairShapeValid, accept |-> (shape.n != '0) && (shape.n <= shape.m) && (shape.s != '0))
-
-  // Both beats of a wide RE belong to the pair's job
-  if (TwoBeatRe) begin : gen_two_beat_checks
-    `OYX_ASSERT(SecondBeatOfPairSlot,
-                (iq_rd_en && gen_two_beat_ready.two_beats)
-                |-> (beat_slot_q[iq_rd_addr+1'b1] == pair_q.pair.slot))
-  end
 
 endmodule

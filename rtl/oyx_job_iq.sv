@@ -90,18 +90,18 @@ module oyx_job_iq
       .addr_o  (offset)
   );
 
-  // Size a symbol of 12 REs at a pitch of M rounded up to a power of two
+  // Size a symbol of RePerPrb REs at a pitch of M rounded up to a power of two
   always_comb begin
-    if ((MaxM > 8) && (load_ctx.m > DimW'(8))) begin
-      load_beats = CmdBeatsW'(24);
+    if ((MaxM > SamplesPerBeat) && (load_ctx.m > DimW'(SamplesPerBeat))) begin
+      load_beats = CmdBeatsW'(iq_block_beats(2 * SamplesPerBeat));
     end else if (load_ctx.m > DimW'(4)) begin
-      load_beats = CmdBeatsW'(12);
+      load_beats = CmdBeatsW'(iq_block_beats(SamplesPerBeat));
     end else if (load_ctx.m > DimW'(2)) begin
-      load_beats = CmdBeatsW'(6);
+      load_beats = CmdBeatsW'(iq_block_beats(4));
     end else if (load_ctx.m == DimW'(2)) begin
-      load_beats = CmdBeatsW'(3);
+      load_beats = CmdBeatsW'(iq_block_beats(2));
     end else begin
-      load_beats = CmdBeatsW'(2);
+      load_beats = CmdBeatsW'(iq_block_beats(1));
     end
   end
 

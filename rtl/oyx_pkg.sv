@@ -142,6 +142,11 @@ package oyx_pkg;
   localparam int unsigned HnStageBeats = 4 * (MaxM * MaxN / SamplesPerBeat + 1);
   localparam int unsigned IqBlockBeats = RePerPrb * MaxM / SamplesPerBeat;
   localparam int unsigned IqBufBeats = 1 << $clog2(6 * IqBlockBeats);
+
+  // Beats of an IQ block whose REs are padded to a pitch of the given samples
+  function automatic int unsigned iq_block_beats(int unsigned pitch);
+    return (RePerPrb * pitch + SamplesPerBeat - 1) / SamplesPerBeat;
+  endfunction
   localparam int unsigned WrBufBeats = 64;
 
   // Register map

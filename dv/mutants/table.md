@@ -26,7 +26,7 @@ pair further ahead. The draw found 16 control and 27 datapath lines there.
 | 1 | rtl/oyx_job.sv | 316 | control | `if (start_job && (free_slot == slot_t'(s))) begin` | `if (start_job && (free_slot != slot_t'(s))) begin` | tb/mix_shapes | |
 | 2 | rtl/oyx_job_hn.sv | 282 | control | `if ((state_q == HN_PREROLL) && !offset_busy) begin` | `if ((state_q != HN_PREROLL) && !offset_busy) begin` | tb/mix_shapes | |
 | 3 | rtl/oyx_filt.sv | 492 | control | `beat_slot_d  = '0;` | `beat_slot_d  = '1;` | unit/qrd | |
-| 4 | rtl/oyx_eq.sv | 405 | control | `avail_d = avail_q + IqLevelW'(iq_beat_valid_i)` | `avail_d = avail_q - IqLevelW'(iq_beat_valid_i)` | tb/mix_shapes | |
+| 4 | rtl/oyx_eq_iqbuf.sv | 62 | control | `avail_d = avail_q + IqLevelW'(iq_beat_valid_i)` | `avail_d = avail_q - IqLevelW'(iq_beat_valid_i)` | tb/mix_shapes | |
 | 5 | rtl/oyx_eq.sv | 207 | control | `if (phase_q == PHASE_SINR \|\| !two_occ_q) begin` | `if (phase_q != PHASE_SINR \|\| !two_occ_q) begin` | tb/mix_shapes | |
 | 6 | rtl/oyx_filt.sv | 491 | control | `write_slot_d = '0;` | `write_slot_d = '1;` | unit/qrd | |
 | 7 | rtl/oyx_aug_scale.sv | 152 | control | `assign front_free = (state_q == FRONT_IDLE) && !req_valid_q && pending_ready;` | `assign front_free = (state_q != FRONT_IDLE) && !req_valid_q && pending_ready;` | tb/job_4x4_64qam | |
