@@ -1720,7 +1720,13 @@ a pass 2 write-back is in the last stage, as before.
 
 A pass over R rows takes ceil(R/2) lane cycles. When R is odd, the last lane
 cycle carries row R - 1 alone, and the odd half adds zero in pass 1 and
-writes nothing in pass 2. The generated identity row M + i is always the
+writes nothing in pass 2. The odd multipliers of any lane cycle without an
+odd row take a zero row instead of the odd array's output, which is
+undefined when the cycle carries only the generated row, because such a
+cycle reads neither array. Assertion OddWriteBackInPair of oyx_qrd checks
+that these cycles write nothing to the odd array, and EntryPairWritten of
+oyx_filt_row checks that an odd filter entry is written exactly where the
+layer has that row. The generated identity row M + i is always the
 last row of its pass, in either half. A filter pass is one hold cycle and
 ceil(M/2) stream cycles, the last with row M - 1 alone when M is odd. At
 16 x 8 the passes are:

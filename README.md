@@ -206,31 +206,17 @@ build has not been synthesized or laid out as a whole.
   were proven equivalent, all run by hand, but make synth has not been run on
   them. The oyx_wht share was not measured again after the job-context
   change, which only removed unused inputs of oyx_wht.
-- In the 16-antenna build, a QR lane cycle that carries one row feeds the
-  odd multiplier the output of a store array that was not read, times a
-  zero operand. Silicon and two-state simulation give zero, but a four-state
-  simulator gives X, so that build relies on an undefined RAM output.
-- Two assertions added with the two-row QR engine cannot fail
-  (OddWriteBackInPair in oyx_qrd and EntryPairWritten for row 0 in
-  oyx_filt_row), so the rule that a missing odd row writes nothing is not
-  asserted.
 - The killed-job IQ assertion in oyx_job_iq moves its bound when the last
   burst of an IQ command is issued, so for a command cut at 4 KB it is one
   PRB stricter than the interface specification. The current RTL never
-  uses that PRB. Two of its comments misstate the cycle from which an
-  address counts as issued after the kill and why the pair position is
-  frozen. SymbolItemOccasion in oyx_eq restates the rule it checks, so it
-  checks the transport of the bit, not the rule.
+  uses that PRB. The exact bound needs the cycle of the first burst, which
+  oyx_dma does not pass to oyx_job.
 - oyx_aug takes 166 cycles for a 16 x 8 pair in a unit run by hand, more
   than the 162 that the microarchitecture document gives. The QR pair takes
   about 500, so the slot does not change.
 - The cross-build rule compares FAIL_ADDR of a write error only because both
   builds share the write side of oyx_dma. The interface leaves the grouping
   of writes into bursts free, and the model stand-in groups them otherwise.
-- oyx_eq has grown to 850 lines with the two-array IQ buffer of the
-  16-antenna build, past the 600-line split of the house style, and
-  oyx_job_iq and oyx_eq size the 16-antenna IQ blocks with literals next to
-  the package constants.
 - An exactly rank-one covariance can be whitened by its diagonal from M = 3, because
   of rounding below a floored pivot (microarchitecture document, section
   Interference-rejection combining).
