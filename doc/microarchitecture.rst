@@ -483,7 +483,8 @@ the task flags are kept in flops. A weight is kept in 20 bits, with we in bits
 19:15 and wm without its leading one in bits 14:0, so a zero weight is
 stored as 0.
 
-oyx_eq reads the IQ beats into a 128 x 256 register file and returns a
+oyx_eq reads the IQ beats into a 128 x 256 register file, which sits with
+its write pointer, block base and beat count in oyx_eq_iqbuf, and returns a
 block's credits after its last read. For each pair it first sends the
 report items of both tasks, then one item per RE and layer pair. An issue
 stage reads two rows of the symbol filter (see Filter interpolation stage
@@ -659,8 +660,10 @@ it uses, which is 1 from SPLIT on with two occasions and 0 otherwise. A symbol
 item of an INTERP job carries 0, because its filter can be a mix of both
 occasions and SPLIT is ignored. oyx_demap passes the bit on, and oyx_pack reads
 it only on report items, so the bit of a symbol item reaches neither the LLRs
-nor the record. Assertion SymbolItemOccasion of oyx_eq checks the bit of every
-symbol item at the output FIFO against the job's TWO_OCC, INTERP and SPLIT.
+nor the record. At the output FIFO, assertion SymbolItemOccasion of oyx_eq
+checks that every symbol item of a job with INTERP set carries 0, and
+SymbolItemSplitOccasion checks the bit of every other symbol item against the
+job's TWO_OCC and SPLIT.
 
 A symbol filter is ready W + 4 cycles after its buffer has been freed, with
 W = N ceil(M/2) + 2 (ceil(N/2) - 1) lane cycles, because its first layer pair
@@ -1717,7 +1720,13 @@ a pass 2 write-back is in the last stage, as before.
 
 A pass over R rows takes ceil(R/2) lane cycles. When R is odd, the last lane
 cycle carries row R - 1 alone, and the odd half adds zero in pass 1 and
-writes nothing in pass 2. The generated identity row M + i is always the
+writes nothing in pass 2. The odd multipliers of any lane cycle without an
+odd row take a zero row instead of the odd array's output, which is
+undefined when the cycle carries only the generated row, because such a
+cycle reads neither array. Assertion OddWriteBackInPair of oyx_qrd checks
+that these cycles write nothing to the odd array, and EntryPairWritten of
+oyx_filt_row checks that an odd filter entry is written exactly where the
+layer has that row. The generated identity row M + i is always the
 last row of its pass, in either half. A filter pass is one hold cycle and
 ceil(M/2) stream cycles, the last with row M - 1 alone when M is odd. At
 16 x 8 the passes are:
