@@ -66,7 +66,8 @@ void AxiSlave::load_beat(uint8_t id, uint8_t resp) {
 
 void AxiSlave::drive(Pins& pins, uint64_t cycle) {
   // Choose ready gaps for this cycle
-  arready_ = rng_.chance(profile.arready_gap) ? 0 : 1;
+  const bool ar_gap = rng_.chance(profile.arready_gap);
+  arready_ = ar_gap || (hold_arready && hold_arready(cycle)) ? 0 : 1;
   awready_ = rng_.chance(profile.awready_gap) ? 0 : 1;
   wready_ = rng_.chance(profile.wready_gap) || hold_wready ? 0 : 1;
   pins.arready = arready_;

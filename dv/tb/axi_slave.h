@@ -120,6 +120,10 @@ class AxiSlave {
   // Send no beat of an ARID while this returns true for it
   std::function<bool(uint8_t id)> hold_read;
 
+  // Hold ARREADY low in the cycles for which this returns true, on top of the
+  // random gaps, which are still drawn
+  std::function<bool(uint64_t cycle)> hold_arready;
+
   // Send the next beat of the oldest burst of an ARID in one chosen cycle with
   // a chosen response, whatever its latency and hold. read_forced() is false
   // if no burst of that ARID was outstanding then.

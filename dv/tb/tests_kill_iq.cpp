@@ -42,13 +42,15 @@ constexpr uint64_t kLead = 3;
 constexpr uint64_t kLag = 3;
 constexpr uint64_t kJoin = 12;
 
+// Cycles that ARREADY is held low from the ARVALID of an edge burst that did
+// not wait for it in the probe, and the most probes of one case
+constexpr uint64_t kStall = 2;
+constexpr int kMaxProbes = 16;
+
 // Extra latency of H bursts, and latency of noise bursts, in the read error
 // runs, so that an H burst is outstanding nearly all the time
 constexpr int kSlowH = 300;
 constexpr int kQuickNoise = 1;
-
-// Longest hold of the ARID 0 beats before a read error
-constexpr uint64_t kHoldLead = 40;
 
 // An AR burst of the job, with the cycle of its last R beat for ARID 0
 struct Burst {
@@ -75,12 +77,14 @@ struct Probe {
 };
 
 // One run: the probe when kill_at is below zero, else a kill counting in
-// cycle kill_at. A read error goes on the next beat of the H burst at
-// error_addr, which must be the oldest of ARID 0 in the cycle before. Where
-// none is, ARID 0 sends no beat from hold_from on, a cycle in which one was.
+// cycle kill_at. ARREADY is held low for kStall cycles from each cycle of
+// stalls. A read error goes on the next beat of the H burst at error_addr,
+// which must be the oldest of ARID 0 in the cycle before. Where none is,
+// ARID 0 sends no beat from hold_from on, a cycle in which one was.
 struct Plan {
   Cause cause = Cause::kAbort;
   int64_t kill_at = -1;
+  std::vector<uint64_t> stalls;
   uint64_t hold_from = 0;
   uint32_t error_addr = 0;
 };
@@ -190,6 +194,17 @@ std::vector<Burst> edge_bursts(const std::vector<Burst>& bursts, int cut_prb) {
   return edges;
 }
 
+// Find the first edge burst accepted in its first ARVALID cycle
+bool first_unstalled(const std::vector<Burst>& bursts, int cut_prb, Burst* quick) {
+  for (const Burst& burst : edge_bursts(bursts, cut_prb)) {
+    if (burst.accepted == burst.valid) {
+      *quick = burst;
+      return true;
+    }
+  }
+  return false;
+}
+
 // Cycles from kLead before each edge burst's ARVALID to kLag after its
 // handshake, joined across gaps of up to kJoin cycles
 std::vector<uint64_t> window_cycles(const std::vector<Burst>& bursts, int cut_prb) {
@@ -215,6 +230,14 @@ void slow_h_reads(Env& run, const std::shared_ptr<Trace>& trace) {
       return drawn;
     }
     return in_h_item(run.jobs[trace->job].spec, addr) ? drawn + kSlowH : kQuickNoise;
+  };
+}
+
+// Hold ARREADY low for kStall cycles from each of the given cycles
+void stall_reads(Env& run, const std::vector<uint64_t>& from) {
+  run.axi.hold_arready = [from](uint64_t cycle) {
+    return std::any_of(from.begin(), from.end(),
+                       [cycle](uint64_t start) { return cycle >= start && cycle < start + kStall; });
   };
 }
 
@@ -330,6 +353,9 @@ std::function<void(Env&)> boundary_scenario(const BoundaryCase& item, const Plan
     if (plan.cause == Cause::kReadError) {
       slow_h_reads(run, trace);
     }
+    if (!plan.stalls.empty()) {
+      stall_reads(run, plan.stalls);
+    }
     if (plan.hold_from != 0) {
       hold_reads(run, plan.hold_from);
     }
@@ -376,6 +402,7 @@ std::function<void(Env&)> boundary_scenario(const BoundaryCase& item, const Plan
     run.axi.on_read_request = nullptr;
     run.axi.on_read_beat = nullptr;
     run.axi.read_latency = nullptr;
+    run.axi.hold_arready = nullptr;
 
     check_killed_reads(run, run.jobs[job].spec, trace->bursts, at, plan.cause, tally);
 
@@ -460,10 +487,11 @@ const Burst* hn_head(const std::vector<Burst>& bursts, uint64_t cycle) {
 
 // Plan a read error counting in cycle `at`: on the H burst at the head of
 // ARID 0 in the cycle before, or else on the one that was at its head in the
-// last cycle not long before, with ARID 0 held from then
+// last cycle before that, with ARID 0 held from then. The hold keeps that H
+// burst outstanding however long ago its last beat was sent.
 bool plan_error(const Probe& probe, uint64_t at, Plan* plan) {
   plan->hold_from = 0;
-  for (uint64_t cycle = at - 1; cycle + kHoldLead >= at && cycle > 0; --cycle) {
+  for (uint64_t cycle = at - 1; cycle > 0; --cycle) {
     const Burst* head = hn_head(probe.bursts, cycle);
     if (head != nullptr && head->h_item) {
       plan->error_addr = head->addr;
@@ -481,15 +509,41 @@ void sweep_boundary(Env& env, Cause cause, const std::vector<BoundaryCase>& case
                                  item.n, item.qm, item.s, item.split > 0 ? " two occasions" : "",
                                  item.prb_count, item.index);
 
-    // Find the boundary bursts in a probe run, which every kill run repeats up to its kill
+    // Find the boundary bursts in a probe run, which every kill run repeats up
+    // to its kill. While an edge burst is accepted in its first ARVALID cycle,
+    // probe again with ARREADY held low from that cycle, so that every edge
+    // burst waits whatever the random ARREADY gaps of the seed.
+    Plan base;
+    base.cause = cause;
     Probe probe;
     Tally unused;
-    if (!replay(env, fmt("probe of %s", what.c_str()),
-                boundary_scenario(item, Plan{cause}, &probe, &unused))) {
+    int cut_prb = -1;
+    bool probed = false;
+    for (int count = 1; count <= kMaxProbes; ++count) {
+      if (!replay(env, fmt("probe %d of %s", count, what.c_str()),
+                  boundary_scenario(item, base, &probe, &unused))) {
+        break;
+      }
+      cut_prb = probe.placed.prb_start + item.index;
+      Burst quick{};
+      if (!first_unstalled(probe.bursts, cut_prb, &quick)) {
+        probed = true;
+        break;
+      }
+      env.log.info(fmt("%s: IQ burst 0x%08x of PRB %d was accepted in its first ARVALID cycle "
+                       "%llu, so ARREADY is held low there",
+                       what.c_str(), quick.addr, quick.prb,
+                       static_cast<unsigned long long>(quick.valid)));
+      base.stalls.push_back(quick.valid);
+    }
+    if (!probed) {
+      if (cut_prb >= 0) {
+        env.log.error(fmt("%s: an edge burst was still accepted without a wait after %d probes",
+                          what.c_str(), kMaxProbes));
+      }
       ++tally.failed;
       continue;
     }
-    const int cut_prb = probe.placed.prb_start + item.index;
     env.log.info(fmt("%s: %s", what.c_str(), probe.placed.describe().c_str()));
     const std::vector<uint64_t> window = boundary_window(env, probe, cut_prb);
     if (window.empty()) {
@@ -500,13 +554,13 @@ void sweep_boundary(Env& env, Cause cause, const std::vector<BoundaryCase>& case
                      describe_window(window).c_str(), window.size()));
 
     for (const uint64_t at : window) {
-      Plan plan{cause, static_cast<int64_t>(at)};
+      Plan plan = base;
+      plan.kill_at = static_cast<int64_t>(at);
       std::string label = fmt("%s in cycle %llu, %s", cause_name(cause),
                               static_cast<unsigned long long>(at), what.c_str());
       if (cause == Cause::kReadError) {
         if (!plan_error(probe, at, &plan)) {
-          env.log.error(fmt("%s: no H burst was outstanding in the %llu cycles before", label.c_str(),
-                            static_cast<unsigned long long>(kHoldLead)));
+          env.log.error(fmt("%s: no H burst of the job was outstanding before", label.c_str()));
           ++tally.failed;
           continue;
         }
