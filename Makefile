@@ -91,7 +91,8 @@ corners:
 coverage:
 	scripts/coverage $(if $(filter 1,$(RX16)),--rx16) $(if $(JOBS),--jobs $(JOBS))
 
-# SymbiYosys proofs of the queues, banks, slots and AXI counters
+# SymbiYosys proofs of the queues, banks, slots and AXI counters on both builds,
+# or on one with RX16=0 or RX16=1
 formal:
 	$(MAKE) --no-print-directory -C dv/formal formal
 

@@ -50,7 +50,8 @@ Running the plan
      - The range of every internal quantity of the model against its format,
        at shapes from 1x1 to 8x8
    * - ``make formal``
-     - Every SymbiYosys proof and cover task of ``dv/formal``, listed below
+     - Every SymbiYosys proof and cover task of ``dv/formal`` on both
+       builds, listed below
    * - ``make mutants``
      - Every row of ``dv/mutants/table.md``, each on its own copy of the
        repository, as described under Mutants
@@ -420,20 +421,26 @@ with S = 1 and 12 PRBs. The IQ items lie PRB-major in symbol planes of whole
 the job starts half its beats before a 4 KB boundary. Because no burst crosses
 4 KB, that PRB takes one AR burst more per symbol than the PRBs on either
 side. ARREADY is low on half the cycles at random. A probe run records the AR
-bursts, and the kill cycles run from 3 cycles before the ARVALID to 3 cycles
-after the handshake of the last IQ burst of the PRB before the cut one, of
-every IQ burst of the cut PRB and of the first IQ burst of the PRB after it,
-joined across gaps of up to 12 cycles. In the 8x8 job the second burst of the
-cut PRB waits about 500 cycles for IQ buffer credits, and that gap is not
-swept. Each kill is a fresh run that repeats the probe up to the kill.
+bursts. The edge bursts are the last IQ burst of the PRB before the cut one,
+every IQ burst of the cut PRB and the first IQ burst of the PRB after it.
+Every edge burst must wait for ARREADY, whatever the seed, so while the probe
+shows one accepted in its first ARVALID cycle, the probe is run again with
+ARREADY held low for 2 cycles from that cycle, up to 16 probes per job. The
+kill cycles run from 3 cycles before the ARVALID to 3 cycles after the
+handshake of each edge burst, joined across gaps of up to 12 cycles. In the
+8x8 job the second burst of the cut PRB waits about 500 cycles for IQ buffer
+credits, and that gap is not swept. Each kill is a fresh run that repeats the
+last probe, with its ARREADY holds, up to the kill.
 
 The read error is a SLVERR on the next R beat of the H burst at the head of
 ARID 0 in the cycle before the kill, sent in that cycle whatever its latency.
 In the read error runs H bursts take 300 cycles more than drawn and noise
 bursts one cycle, so that an H burst is nearly always outstanding. When a
-noise burst is at the head, ARID 0 sends no beat from the last cycle, at most
-40 before, in which an H burst was. This can move the IQ reads, so the test
-counts the runs in which the kill then falls outside the window of the run.
+noise burst or no burst is at the head, ARID 0 sends no beat from the last
+cycle in which an H burst of the job was, however long before, so that this
+H burst is still outstanding when the error is sent. The hold can move the IQ
+reads, so the test counts the runs in which the kill then falls outside the
+window of the run.
 
 After each kill the record must carry ABORTED, SOFT_RESET, or AXI_READ_ERROR
 with the address of the failing H burst, and the next job (same shape, 2
@@ -1711,13 +1718,30 @@ on the reduced sizes.
 Formal proofs
 -------------
 
-``make formal`` runs the 16 tasks below with SymbiYosys in ``dv/formal`` and
-fails if a task fails or takes more than 240 seconds. Every proof task is
+``make formal`` runs the 16 tasks below with SymbiYosys in ``dv/formal`` on
+both builds, 32 tasks in all. For the 16-antenna build every ``read_slang``
+line of the sby file also gets ``-DOYX_RX16``. The target fails if a task
+fails, takes more than 240 seconds, or was read without the define of its
+build. Four tasks run at once, which you can change with ``JOBS``, and
+``make formal RX16=0`` or ``make formal RX16=1`` runs one build alone.
+
+Every proof task is
 unbounded, by k-induction at k = 1, and its harness states the invariants
 that the induction step needs. Every cover task is bounded and must reach
-the listed states within its depth. The last run of ``make formal`` passed
-all 16 tasks: 10 unbounded proofs and 6 covers, in about 3 minutes. The
-proved properties are also written
+the listed states within its depth. The harnesses keep the same small sizes
+on both builds (the credits, buffer, pair store and slot counts given
+below). The 16-antenna build widens the shape fields, beat counts and
+credit counters, and changes the shape checks of ``oyx_job_check`` and the
+IQ item sizes of ``oyx_job_iq``.
+
+The last run of ``make formal`` passed all 32 tasks, 20 unbounded proofs and
+12 covers, in 7 minutes 22 seconds with ``JOBS=2`` on a machine busy with
+other runs (load about 22 on 8 cores). On the same machine, one task at a
+time, the 8-antenna build alone took 3 minutes 20 seconds and the 16-antenna
+build alone 5 minutes 29 seconds. The slowest tasks of the 16-antenna run
+were the ``regs_queue.sby`` cover (73 seconds), the ``dma_rd.sby`` idle,
+credits and cover tasks and the ``dma_wr.sby`` idle task (38 to 47
+seconds). The proved properties are also written
 as assertions in ``oyx_regs``, ``oyx_regs_desc``, ``oyx_job_banks``,
 ``oyx_job``, ``oyx_job_hn``, ``oyx_job_wslot``, ``oyx_dma_rd`` and
 ``oyx_dma_wr``, so every simulation with

@@ -85,7 +85,7 @@ It runs the tests with `make --no-print-directory test`.
 | test | Unit and top-level tests, reduced layout sizes, the 16-antenna build |
 | coverage | Line, branch and cover-point coverage of the top-level tests |
 | coverage RX16=1 | The same for the 16-antenna build, per changed unit; not run by the CI script |
-| formal | SymbiYosys proofs |
+| formal | SymbiYosys proofs on the 8- and 16-antenna builds |
 | mutants | Mutant table, each row run against its test |
 | ranges | Internal ranges against their formats |
 | synth | Synthesis of the block, or of one unit with SYNTH_UNIT |
@@ -143,7 +143,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: lines hit, each changed unit | at least 90% | 97.7% to 100% (oyx_wht lowest) | coverage RX16=1 |
 | 16-antenna build: branches hit, each changed unit | at least 90% | 90.0% to 100% (oyx_eq_mac lowest) | coverage RX16=1 |
 | 16-antenna build: its own cover points | all | 10 of 10 | coverage RX16=1 |
-| Proofs and covers | all pass | 16 of 16 | formal |
+| Proofs and covers, 8- and 16-antenna builds | all pass | 32 of 32 | formal |
 | Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived | mutants |
 | Worst setup slack at WC before placement | no negative slack | +183 ps, TNS 0, commit 37b5a84 | synth |
 | Standard-cell area | least area | 76,622 um2 (598,128 cells), commit 37b5a84 | synth |
