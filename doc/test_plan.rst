@@ -462,21 +462,22 @@ the kill must be read in full. The per-job bus check applies as well.
      - Wall time
    * - ``kill_iq_boundary_abort``
      - 9501
-     - 97
+     - 113
      - all pass
-     - 9.0 s (5.7 s of processor time)
+     - 6.5 s (3.1 s of processor time)
    * - ``kill_iq_boundary_soft_reset``
      - 9501
-     - 97
+     - 113
      - all pass
-     - 9.1 s (6.7 s)
+     - 6.8 s (3.6 s)
    * - ``kill_iq_boundary_read_error``
      - 9501
-     - 110, of which 20 hold ARID 0 and 6 of those fall outside the window
+     - 129, of which 20 hold ARID 0 and 6 of those fall outside the window
      - all pass
-     - 12.7 s (7.6 s)
+     - 7.9 s (4.1 s)
 
-The wall times were measured on a machine busy with other runs. In 3 ABORT,
+The wall times were measured on a machine busy with other runs. The three
+tests also pass on seeds 1651 to 1663. In 3 ABORT,
 3 SOFT_RESET and 4 read error runs the IQ reads went two PRBs past the last
 IQ address before the kill, each time to a PRB whose H had been issued before
 it.
@@ -1470,7 +1471,8 @@ run on both builds.
        two-beat REs, with ARREADY stalls: S = 1 with the cut PRB early and
        where the IQ reads wait for buffer credits, and S = 2 with two
        occasions. Each kill is followed by a bit-exact job, and the IQ read
-       bound and the reading of started items in full are checked
+       bound and the reading of started items in full are checked. The
+       three tests also pass on seeds 1651, 1652 and 1654 to 1665
    * - ``rx16_iq_4k_split``
      - 16x8 jobs whose IQ items each cross a 4 KB boundary between the two
        beats of RE 0, 5 or 11, bit-exact, with some IQ burst starting at the

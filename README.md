@@ -109,7 +109,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,681 cycles, QR engine 99.1%, equalizer 97.9% | test (tb_rx16/perf_slot_8x8_rx16) |
 | 16-antenna build: INTERP slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,548 cycles, QR engine 99.2%, equalizer 97.9% | test (tb_rx16/perf_slot_interp_8x8_rx16) |
 | 16-antenna build: IRC slot job at 8 x 8 | at most 184,000 cycles, busy reported | 161,346 cycles, QR engine 93.7%, equalizer 97.5% | test (tb_rx16/perf_slot_irc_8x8_rx16) |
-| 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 314 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
+| 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 385 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
 | 16-antenna build: QR pair at 16 x 8 | at most 640 cycles | 496 cycles | test (unit/qrd.RX16=1) |
 | 16-antenna build: symbol error, 2,000 channels of 9 to 16 antennas | at most -40 dB | -55.9 dB | accuracy RX16=1 |
 | 16-antenna build: LLR sign agreement, float LLR above 1 | at least 99.9% | 100.0000% of 1,230,544 bits | accuracy RX16=1 |
