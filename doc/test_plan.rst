@@ -1727,14 +1727,13 @@ fails, takes more than 240 seconds, or was read without the define of its
 build. Four tasks run at once, which you can change with ``JOBS``, and
 ``make formal RX16=0`` or ``make formal RX16=1`` runs one build alone.
 
-Every proof task is
-unbounded, by k-induction at k = 1, and its harness states the invariants
-that the induction step needs. Every cover task is bounded and must reach
-the listed states within its depth. The harnesses keep the same small sizes
-on both builds (the credits, buffer, pair store and slot counts given
-below). The 16-antenna build widens the shape fields, beat counts and
-credit counters, and changes the shape checks of ``oyx_job_check`` and the
-IQ item sizes of ``oyx_job_iq``.
+Every proof task is unbounded, by k-induction at k = 1, and its harness
+states the invariants that the induction step needs. Every cover task is
+bounded and must reach the listed states within its depth. The harnesses
+keep the same small sizes on both builds (the credits, buffer, pair store
+and slot counts given below). The 16-antenna build widens the shape fields,
+beat counts and credit counters, and changes the shape checks of
+``oyx_job_check`` and the IQ item sizes of ``oyx_job_iq``.
 
 The last run of ``make formal`` passed all 32 tasks, 20 unbounded proofs and
 12 covers, in 7 minutes 22 seconds with ``JOBS=2`` on a machine busy with
