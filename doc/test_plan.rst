@@ -1736,17 +1736,15 @@ beat counts and credit counters, and changes the shape checks of
 ``oyx_job_check`` and the IQ item sizes of ``oyx_job_iq``.
 
 The last run of ``make formal`` passed all 32 tasks, 20 unbounded proofs and
-12 covers, in 7 minutes 22 seconds with ``JOBS=2`` on a machine busy with
-other runs (load about 22 on 8 cores). On the same machine, one task at a
-time, the 8-antenna build alone took 3 minutes 20 seconds and the 16-antenna
-build alone 5 minutes 29 seconds. The slowest tasks of the 16-antenna run
-were the ``regs_queue.sby`` cover (73 seconds), the ``dma_rd.sby`` idle,
-credits and cover tasks and the ``dma_wr.sby`` idle task (38 to 47
-seconds). The proved properties are also written
-as assertions in ``oyx_regs``, ``oyx_regs_desc``, ``oyx_job_banks``,
-``oyx_job``, ``oyx_job_hn``, ``oyx_job_wslot``, ``oyx_dma_rd`` and
-``oyx_dma_wr``, so every simulation with
-assertions on checks them at full size.
+12 covers, in 1 minute 46 seconds with ``JOBS=2`` on a machine busy with
+other runs (load about 17 on 8 cores), and no task took more than 19
+seconds. An earlier run on a busier machine (load about 22) took 7 minutes
+22 seconds, and there, one task at a time, the 8-antenna build alone took 3
+minutes 20 seconds and the 16-antenna build alone 5 minutes 29 seconds. The
+proved properties are also written as assertions in ``oyx_regs``,
+``oyx_regs_desc``, ``oyx_job_banks``, ``oyx_job``, ``oyx_job_hn``,
+``oyx_job_wslot``, ``oyx_dma_rd`` and ``oyx_dma_wr``, so every simulation
+with assertions on checks them at full size.
 
 .. list-table::
    :header-rows: 1
