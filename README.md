@@ -85,7 +85,7 @@ It runs the tests with `make --no-print-directory test`.
 | test | Unit and top-level tests, reduced layout sizes, the 16-antenna build |
 | coverage | Line, branch and cover-point coverage of the top-level tests |
 | coverage RX16=1 | The same for the 16-antenna build, per changed unit; not run by the CI script |
-| formal | SymbiYosys proofs |
+| formal | SymbiYosys proofs on the 8- and 16-antenna builds |
 | mutants | Mutant table, each row run against its test |
 | ranges | Internal ranges against their formats |
 | synth | Synthesis of the block, or of one unit with SYNTH_UNIT |
@@ -109,7 +109,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,681 cycles, QR engine 99.1%, equalizer 97.9% | test (tb_rx16/perf_slot_8x8_rx16) |
 | 16-antenna build: INTERP slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,548 cycles, QR engine 99.2%, equalizer 97.9% | test (tb_rx16/perf_slot_interp_8x8_rx16) |
 | 16-antenna build: IRC slot job at 8 x 8 | at most 184,000 cycles, busy reported | 161,346 cycles, QR engine 93.7%, equalizer 97.5% | test (tb_rx16/perf_slot_irc_8x8_rx16) |
-| 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 314 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
+| 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 385 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
 | 16-antenna build: QR pair at 16 x 8 | at most 640 cycles | 496 cycles | test (unit/qrd.RX16=1) |
 | 16-antenna build: symbol error, 2,000 channels of 9 to 16 antennas | at most -40 dB | -55.9 dB | accuracy RX16=1 |
 | 16-antenna build: LLR sign agreement, float LLR above 1 | at least 99.9% | 100.0000% of 1,230,544 bits | accuracy RX16=1 |
@@ -143,7 +143,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: lines hit, each changed unit | at least 90% | 97.7% to 100% (oyx_wht lowest) | coverage RX16=1 |
 | 16-antenna build: branches hit, each changed unit | at least 90% | 90.0% to 100% (oyx_eq_mac lowest) | coverage RX16=1 |
 | 16-antenna build: its own cover points | all | 10 of 10 | coverage RX16=1 |
-| Proofs and covers | all pass | 16 of 16 | formal |
+| Proofs and covers, 8- and 16-antenna builds | all pass | 32 of 32 | formal |
 | Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived | mutants |
 | Worst setup slack at WC before placement | no negative slack | +183 ps, TNS 0, commit 37b5a84 | synth |
 | Standard-cell area | least area | 76,622 um2 (598,128 cells), commit 37b5a84 | synth |
