@@ -30,9 +30,9 @@ RX16_TESTS := dv/tb/tests_rx16.txt
 
 export RX16_TESTS UNIT_TBS TOP_TESTS REDUCED_UNITS REDUCED_TESTS REDUCED_PARAMS REDUCED_ARGS
 
-.PHONY: ci lint elab format test coverage formal mutants synth pnr model accuracy ranges corners
+.PHONY: ci lint elab format test coverage coverage-rx16 formal mutants synth pnr model accuracy ranges corners
 
-ci: lint elab model accuracy corners test coverage formal mutants
+ci: lint elab model accuracy corners test coverage coverage-rx16 formal mutants
 
 lint:
 	@echo "lint: verilator -Wall on $(SIM_F), top $(TOP)"
@@ -90,6 +90,9 @@ corners:
 # jobs and the number of tests run at once
 coverage:
 	scripts/coverage $(if $(filter 1,$(RX16)),--rx16) $(if $(JOBS),--jobs $(JOBS))
+
+coverage-rx16:
+	scripts/coverage --rx16 $(if $(JOBS),--jobs $(JOBS))
 
 # SymbiYosys proofs of the queues, banks, slots and AXI counters on both builds,
 # or on one with RX16=0 or RX16=1

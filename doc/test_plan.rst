@@ -157,9 +157,9 @@ Coverage of the 16-antenna build
 
 ``make coverage RX16=1`` measures the 16-antenna build the same way. It
 verilates the design with ``OYX_RX16`` defined into ``build/tb_cov_rx16``,
-runs every line of ``dv/tb/tests_rx16.txt``, of any other
-``dv/tb/tests_rx16*.txt`` list and of the lists that ``RX16_TESTS`` names in
-the Makefile, and leaves its results in ``build/cov_rx16``. The cover points
+runs every line of the lists that ``RX16_TESTS`` names in the Makefile
+(``dv/tb/tests_rx16.txt``), and leaves its results in ``build/cov_rx16``.
+The CI script runs it as ``make coverage-rx16``. The cover points
 of ``dv/tb/oyx_cover_rx16.sv`` watch signals that exist only at MaxM = 16, so
 that file binds them in this build alone and the 8-antenna run never sees
 them. Every other cover file is bound in both builds, so this run has 169

@@ -84,7 +84,7 @@ It runs the tests with `make --no-print-directory test`.
 | corners | Corner channels against floating point |
 | test | Unit and top-level tests, reduced layout sizes, the 16-antenna build |
 | coverage | Line, branch and cover-point coverage of the top-level tests |
-| coverage RX16=1 | The same for the 16-antenna build, per changed unit; not run by the CI script |
+| coverage RX16=1 | The same for the 16-antenna build, per changed unit (make coverage-rx16 in the CI script) |
 | formal | SymbiYosys proofs on the 8- and 16-antenna builds |
 | mutants | Mutant table, each row run against its test |
 | ranges | Internal ranges against their formats |
