@@ -65,9 +65,30 @@ DEFAULT_TESTS = [
     ("oyx_regs", "tb/invalid_each_rule"),
     ("oyx_", "tb/mix_shapes"),
 ]
+DEFAULT_TESTS_RX16 = [
+    ("oyx_dma", "unit/dma"),
+    ("oyx_qrd", "unit/qrd"),
+    ("oyx_filt", "unit/qrd"),
+    ("oyx_rsqrt", "unit/qrd"),
+    ("oyx_regs", "tb/rx16_descriptors"),
+    ("oyx_", "tb/rx16_mix_every_shape"),
+]
 
-# Object folder of each kind of test, relative to the repository
-OBJECTS = {"tb": "build/tb/rtl", "dma": "build/unit/dma/obj", "qrd": "build/unit/qrd_lanes8/obj"}
+# Build settings that a row's test cell may carry after the test name
+SETTINGS = {"RX16": ("0", "1")}
+
+# Object folder of each kind of test and build, relative to the repository
+OBJECTS = {
+    ("tb", "0"): "build/tb/rtl",
+    ("dma", "0"): "build/unit/dma/obj",
+    ("qrd", "0"): "build/unit/qrd_lanes8/obj",
+    ("tb", "1"): "build/tb_rx16/rtl",
+    ("dma", "1"): "build/unit/dma_rx16/obj",
+    ("qrd", "1"): "build/unit/qrd_rx16_lanes8/obj",
+}
+
+# Test lists searched for a top-level test, by build
+TEST_LISTS = {"0": ["tests.txt", "tests_rx16.txt"], "1": ["tests_rx16.txt", "tests.txt"]}
 
 HEADER = """\
 # Mutants
@@ -75,7 +96,9 @@ HEADER = """\
 Every row is a deliberate one-line fault, planted for mutation testing in a
 copy of the repository and never in the design. `make mutants` applies each row
 to its own copy under build/mutants and runs the named test, which must fail.
-Rows were drawn by `scripts/mutants.py draw`, which only appends. A row leaves
+Rows were drawn by `scripts/mutants.py draw`, which only appends. The test
+cell may name a build setting after the test (`RX16=1`), and the copy is then
+built and run with it. A row leaves
 the table only when it does not build or its line is gone. A surviving mutant
 that is accepted carries its reason in the waiver column. A waiver that begins
 with "equivalent" is not counted as one, because eqy must prove the mutated
@@ -250,12 +273,39 @@ def shuf(lines, count, seed):
     return result.stdout.splitlines()
 
 
-def default_test(rel):
+def parse_test(cell):
+    """Test name and build settings of a test cell, for example "unit/qrd RX16=1"."""
+    fields = cell.split()
+    if not fields:
+        sys.exit("mutants: FAIL, a row names no test")
+    settings = {"RX16": "0"}
+    for field in fields[1:]:
+        key, _, value = field.partition("=")
+        if key not in SETTINGS or value not in SETTINGS[key]:
+            sys.exit(f"mutants: FAIL, unknown build setting {field} of test {cell}")
+        settings[key] = value
+    return fields[0], settings
+
+
+def default_test(rel, build):
     name = Path(rel).name
-    return next(test for prefix, test in DEFAULT_TESTS if name.startswith(prefix))
+    table = DEFAULT_TESTS_RX16 if build.get("RX16") == "1" else DEFAULT_TESTS
+    test = next(test for prefix, test in table if name.startswith(prefix))
+    return " ".join([test] + [f"{k}={v}" for k, v in build.items() if v != "0"])
+
+
+def parse_build(words):
+    build = {}
+    for word in words or []:
+        key, _, value = word.partition("=")
+        if key not in SETTINGS or value not in SETTINGS[key]:
+            sys.exit(f"mutants: FAIL, unknown build setting {word}")
+        build[key] = value
+    return build
 
 
 def draw(args):
+    build = parse_build(args.build)
     commits = full_hashes(args.commits) if args.commits else None
     control, data = candidates(args.files, args.since, commits)
     print(f"mutants: {len(control)} control and {len(data)} datapath lines")
@@ -274,34 +324,49 @@ def draw(args):
             old, new = text.strip(), mutate(text).strip()
             table.write(f"| {next_id} | {rel} | {number} | {kind} | "
                         f"`{escape(old)}` | `{escape(new)}` | "
-                        f"{default_test(rel)} | |\n")
+                        f"{default_test(rel, build)} | |\n")
             print(f"mutants: row {next_id} {rel}:{number} ({kind})")
             next_id += 1
     print(f"mutants: {len(picked)} rows added to {TABLE.relative_to(ROOT)}")
 
 
 def kind_of(test):
-    kind, _, name = test.partition("/")
+    kind, _, name = parse_test(test)[0].partition("/")
     return "tb" if kind == "tb" else name
+
+
+def is_rx16(row):
+    return parse_test(row["test"])[1]["RX16"] == "1"
+
+
+def objects_of(test):
+    return OBJECTS[(kind_of(test), parse_test(test)[1]["RX16"])]
+
+
+def test_args(name, rx16):
+    """Arguments of the first line of a top-level test in the build's test lists."""
+    for listing in TEST_LISTS[rx16]:
+        for line in (ROOT / "dv" / "tb" / listing).read_text().splitlines():
+            fields = line.split("#", 1)[0].split(None, 1)
+            if fields and fields[0] == name:
+                return fields[1].strip() if len(fields) > 1 else ""
+    return None
 
 
 def commands(test, jobs=1):
     """Build and run commands of one test."""
-    kind, _, name = test.partition("/")
-    build = f"build JOBS={jobs} CXX={WORK / 'cxx'}"
-    if kind == "unit" and name in OBJECTS:
+    name, settings = parse_test(test)
+    kind, _, name = name.partition("/")
+    setting = "" if settings["RX16"] == "0" else " RX16=1"
+    build = f"build JOBS={jobs} CXX={WORK / 'cxx'}{setting}"
+    if kind == "unit" and (name, settings["RX16"]) in OBJECTS:
         make = f"make --no-print-directory -C dv/unit/{name}"
-        return f"{make} {build}", f"{make} run"
+        return f"{make} {build}", f"{make} run{setting}"
     if kind == "tb":
-        args = None
-        for line in (ROOT / "dv" / "tb" / "tests.txt").read_text().splitlines():
-            fields = line.split("#", 1)[0].split(None, 1)
-            if fields and fields[0] == name:
-                args = fields[1].strip() if len(fields) > 1 else ""
-                break
+        args = test_args(name, settings["RX16"])
         if args is not None:
             make = "make --no-print-directory -C dv/tb"
-            return f"{make} {build}", f"{make} -s run TEST={name} ARGS='{args}'"
+            return f"{make} {build}", f"{make} -s run TEST={name} ARGS='{args}'{setting}"
     sys.exit(f"mutants: FAIL, unknown test {test}")
 
 
@@ -400,7 +465,8 @@ def prove(row, target, log):
     for side, tree in (("gold", WORK / "base"), ("gate", target)):
         sources = " ".join(str(tree / f) for f in files)
         boxed = " ".join(f"--blackboxed-module {name}" for name in boxes)
-        sections.append(f"[{side}]\nread_slang -DSYNTHESIS -I {tree / 'rtl'} {boxed} "
+        define = " -DOYX_RX16" if is_rx16(row) else ""
+        sections.append(f"[{side}]\nread_slang -DSYNTHESIS{define} -I {tree / 'rtl'} {boxed} "
                         f"{sources} --top {top}\nprep -top {top}\n{flatten}")
     # Try SAT first and fall back to PDR, which merges the large identical partitions
     sections.append("[strategy sat]\nuse sat\ndepth 3\ntimeout 10\n")
@@ -435,7 +501,7 @@ def run_one(row):
         return prove(row, target, log), log
 
     # Reuse the harness objects of the unmutated build
-    objects = OBJECTS[kind_of(row["test"])]
+    objects = objects_of(row["test"])
     (target / objects).mkdir(parents=True)
     for path in (WORK / "base" / objects).iterdir():
         if not path.name.startswith("V") and path.suffix in (".o", ".d"):
@@ -503,9 +569,9 @@ def run(args):
     if not prepare_base(rows, args.parallel, args.jobs):
         return 1
 
-    # Start the proofs and the slow top-level builds first
+    # Start the proofs and the slow top-level builds first, the 16-antenna ones ahead
     rows.sort(key=lambda r: (not r.get("waiver", "").startswith("equivalent"),
-                             kind_of(r["test"]) != "tb", int(r["id"])))
+                             kind_of(r["test"]) != "tb", not is_rx16(r), int(r["id"])))
     counts = {"killed": 0, "equivalent": 0, "waived": 0, "survived": 0, "not built": 0,
               "gone": 0, "timeout": 0, "no verdict": 0}
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
@@ -536,7 +602,8 @@ def run(args):
 def main():
     parser = argparse.ArgumentParser(
         description=__doc__,
-        epilog="example: mutants.py draw --count 30 --seed 1; mutants.py run 3 7")
+        epilog="example: mutants.py draw --count 30 --seed 1; mutants.py run 3 7; "
+               "mutants.py draw --count 8 --seed 58 --build RX16=1 --commits 666c5da")
     sub = parser.add_subparsers(dest="command", required=True)
     p_draw = sub.add_parser("draw", help="append rows to the table")
     p_draw.add_argument("--count", type=int, default=30)
@@ -545,6 +612,8 @@ def main():
     p_draw.add_argument("--since", help="draw only lines added or changed since this commit")
     p_draw.add_argument("--commits", nargs="+",
                         help="draw only lines that git blame gives to these commits")
+    p_draw.add_argument("--build", nargs="+", metavar="SETTING",
+                        help="build setting of the default test, for example RX16=1")
     p_run = sub.add_parser("run", help="apply every row and run its test")
     p_run.add_argument("ids", nargs="*", help="row ids, all rows by default")
     p_run.add_argument("--parallel", type=int, default=PARALLEL, help="rows run at once")
