@@ -72,12 +72,12 @@ pair further ahead. The draw found 16 control and 27 datapath lines there.
 | 55 | rtl/oyx_job_hn.sv | 313 | data | `n_cur_q <= n_cur_q + ctx.noise_prb_stride;` | `n_cur_q <= n_cur_q - ctx.noise_prb_stride;` | tb/irc_shape_4x4 | |
 | 56 | rtl/oyx_job_hn.sv | 156 | data | `assign hn_cmd_o.is_noise = !h_cmd && !irc_q;` | `assign hn_cmd_o.is_noise = !h_cmd \|\| !irc_q;` | tb/irc_shape_4x4 | |
 | 57 | rtl/oyx_job_hn.sv | 157 | data | `assign hn_cmd_o.is_cov = !h_cmd && irc_q;` | `assign hn_cmd_o.is_cov = !h_cmd \|\| irc_q;` | tb/irc_shape_4x4 | |
-| 58 | rtl/oyx_qrd_lane.sv | 77 | control | `if (value > (RoundW + 1)'(AMax)) begin` | `if (value >= (RoundW + 1)'(AMax)) begin` | unit/qrd RX16=1 | |
-| 59 | rtl/oyx_qrd.sv | 122 | data | `.we_i   (load_we \|\| wb_we),` | `.we_i   (load_we && wb_we),` | unit/qrd RX16=1 | |
+| 58 | rtl/oyx_qrd_lane.sv | 77 | control | `if (value > (RoundW + 1)'(AMax)) begin` | `if (value >= (RoundW + 1)'(AMax)) begin` | unit/qrd RX16=1 | equivalent: a value of exactly AMax is returned as AMax by either arm, so the saturated operand is unchanged (eqy on oyx_qrd_lane) |
+| 59 | rtl/oyx_qrd.sv | 122 | data | `.we_i   (load_we \|\| wb_we),` | `.we_i   (load_we && wb_we),` | unit/qrd | |
 | 60 | rtl/oyx_filt_row.sv | 73 | control | `assign entry_we[h] = entry_valid_i && entry_odd_i;` | `assign entry_we[h] = entry_valid_i \|\| entry_odd_i;` | unit/qrd RX16=1 | |
-| 61 | rtl/oyx_filt.sv | 243 | data | `odd_re_d = (sums[1].re < 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | `odd_re_d = (sums[1].re <= 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | unit/qrd RX16=1 | |
+| 61 | rtl/oyx_filt.sv | 243 | data | `odd_re_d = (sums[1].re < 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | `odd_re_d = (sums[1].re <= 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | unit/qrd RX16=1 | equivalent: a zero sum negates to zero, so the absolute value of the odd entry is unchanged (eqy on oyx_filt) |
 | 62 | rtl/oyx_eq.sv | 625 | control | `assign even_we = iq_beat_valid_i && !wr_ptr_q[0];` | `assign even_we = iq_beat_valid_i \|\| !wr_ptr_q[0];` | tb/rx16_mix_every_shape RX16=1 | |
-| 63 | rtl/oyx_eq_mac.sv | 261 | data | `+ (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | `- (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | tb/rx16_mix_every_shape RX16=1 | |
+| 63 | rtl/oyx_eq_mac.sv | 261 | data | `+ (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | `- (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | tb/cross_build | |
 | 64 | rtl/oyx_eq_interp.sv | 300 | control | `slice_last_d = SliceW'((take_shape.m - 1'b1) >> LaneW);` | `slice_last_d = SliceW'((take_shape.m - 1'b0) >> LaneW);` | tb/rx16_mix_every_shape RX16=1 | |
 | 65 | rtl/oyx_eq_interp.sv | 420 | data | `source[t][l] = (t == 0) ? hold_q[{op_q[0].row, op_q[0].slice, LaneW'(l)}]` | `source[t][l] = (t != 0) ? hold_q[{op_q[0].row, op_q[0].slice, LaneW'(l)}]` | tb/rx16_mix_every_shape RX16=1 | |
 | 66 | rtl/oyx_job_check.sv | 34 | control | `if ((MaxM > FieldMaxM) && (words_i[1][3:0] == '0)) begin` | `if ((MaxM > FieldMaxM) && (words_i[1][3:0] != '0)) begin` | tb/rx16_mix_every_shape RX16=1 | |
