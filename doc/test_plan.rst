@@ -1475,12 +1475,13 @@ assertions on checks them at full size.
 Mutants
 -------
 
-``make mutants`` applies each of the 49 rows of ``dv/mutants/table.md`` to
+``make mutants`` applies each of the 59 rows of ``dv/mutants/table.md`` to
 its own copy of the repository under ``build/mutants`` and runs the test
-that the row names, which must fail. Of the rows, 26 are in control logic
-and 23 in the datapath. 6 of them lie in oyx_wht, rows 46 to 51 lie in the
-interpolation stage, the descriptor window and its checks, and rows 52 to
-57 lie in the lines of oyx_job that interference-rejection combining added.
+that the row names, which must fail. Of the rows, 31 are in control logic
+and 28 in the datapath. 6 of them lie in oyx_wht, rows 46 to 51 lie in the
+interpolation stage, the descriptor window and its checks, rows 52 to
+57 lie in the lines of oyx_job that interference-rejection combining added,
+and rows 58 to 67 lie in the lines that the 16-antenna build added.
 Rows 46 to 49 were drawn with the ``--files`` and ``--since`` options of
 ``scripts/mutants.py draw`` from ``oyx_eq_interp``, ``oyx_eq_interp_lane``
 and the lines of ``oyx_regs``, ``oyx_regs_desc`` and ``oyx_job_check`` that
@@ -1490,16 +1491,34 @@ Rows 52 to 57 were drawn with the ``--files`` and ``--commits`` options from
 the oyx_job files, keeping only the lines that git blame gives to the two
 commits that added the IRC bit, the covariance commands, the W slots and the
 covariance alignment check. The table header gives the command.
-The tests named are ``unit/qrd``, ``unit/dma`` and the top-level tests
-``mix_shapes``, ``job_4x4_64qam``, ``job_sinr_layout``, ``status_levels``,
-``reg_perf_counters``, ``reg_irq_each_entry``, ``reg_interp_window``,
-``interp_equals_split``, ``interp_mix``, ``invalid_interp_descriptor``,
-``job_2x2_qpsk_start``, ``mix_irc_random``, ``irc_shape_4x4`` and
-``interp_shapes_small``. The last two run with a cycle limit of ten times
-their normal length so that a mutant that hangs is stopped by the watchdog.
+
+Rows 58 to 67 were drawn with the ``--files``, ``--commits`` and ``--build``
+options, in five draws of two rows over the QR engine, the filter formation,
+the equalizer and filter store, the interpolation stage and the descriptor
+checks, from the lines that git blame gives to the 18 commits of the
+16-antenna build. The lines that those commits added to oyx_dma, oyx_aug
+and oyx_regs are declarations, widths, assertions and one register read, so
+no row lies there. The test cell of a row can carry the build setting
+``RX16=1``. The copy is then built with ``make -C dv/tb build RX16=1`` or the
+unit testbench with ``RX16=1``, a top-level test is taken from
+``dv/tb/tests_rx16.txt``, and an equivalence proof reads the RTL with
+OYX_RX16 defined. Rows 59 and 63 lie in the branches that only MaxM = 8
+elaborates, so they run on the 8-antenna build, row 63 with
+``cross_build``.
+
+The tests named are ``unit/qrd``, ``unit/dma``, ``unit/qrd`` with
+``RX16=1`` and the top-level tests ``mix_shapes``, ``job_4x4_64qam``,
+``job_sinr_layout``, ``status_levels``, ``reg_perf_counters``,
+``reg_irq_each_entry``, ``reg_interp_window``, ``interp_equals_split``,
+``interp_mix``, ``invalid_interp_descriptor``, ``job_2x2_qpsk_start``,
+``mix_irc_random``, ``irc_shape_4x4``, ``interp_shapes_small``,
+``cross_build`` and, with ``RX16=1``, ``rx16_mix_every_shape``.
+``irc_shape_4x4`` and ``interp_shapes_small`` run with a cycle limit of ten
+times their normal length so that a mutant that hangs is stopped by the
+watchdog.
 A row whose waiver begins with "equivalent" passes only when eqy proves the
-mutated module equal to the original (rows 21 and 49), with every other
-module boxed. A waiver that begins "equivalent in" and names a module moves
+mutated module equal to the original (rows 21, 49, 58 and 61), with every
+other module boxed. A waiver that begins "equivalent in" and names a module moves
 the proof into that module. The mutated module and the modules under it are
 then flattened into it, the other modules are boxed, and only ports and
 register outputs are matched, because the nets inside the mutated module

@@ -3,13 +3,14 @@
 Every row is a deliberate one-line fault, planted for mutation testing in a
 copy of the repository and never in the design. `make mutants` applies each row
 to its own copy under build/mutants and runs the named test, which must fail.
-Rows were drawn by `scripts/mutants.py draw`, which only appends. A row leaves
-the table only when it does not build or its line is gone. A surviving mutant
-that is accepted carries its reason in the waiver column. A waiver that begins
-with "equivalent" is not counted as one, because eqy must prove the mutated
-module equal to the original on every run instead. A waiver that begins with
-"equivalent in" and a module name has that proof made in the named module,
-with the mutated module flattened into it.
+Rows were drawn by `scripts/mutants.py draw`, which only appends. The test cell
+may name a build setting after the test (`RX16=1`), and the copy is then built
+and run with it. A row leaves the table only when it does not build or its line
+is gone. A surviving mutant that is accepted carries its reason in the waiver
+column. A waiver that begins with "equivalent" is not counted as one, because
+eqy must prove the mutated module equal to the original on every run instead. A
+waiver that begins with "equivalent in" and a module name has that proof made
+in the named module, with the mutated module flattened into it.
 
 A draw can be narrowed to some lines, and still picks among them with shuf.
 Rows 52 to 57 were drawn once from the lines of interference-rejection
@@ -20,6 +21,27 @@ rtl/oyx_job_iq.sv rtl/oyx_job_offset.sv rtl/oyx_job_wslot.sv --commits e86a7a2
 those two commits, which added the IRC bit, the covariance commands, the W
 slots and the covariance alignment check to oyx_job and let IRC pairs run one
 pair further ahead. The draw found 16 control and 27 datapath lines there.
+
+Rows 58 to 67 were drawn from the lines of the 16-antenna build, in five
+draws of two rows over groups of files, so that the QR engine, the filter
+formation, the equalizer and filter store, the interpolation stage and the
+descriptor checks each get rows. The first was `scripts/mutants.py draw
+--count 2 --seed 58 --build RX16=1 --files rtl/oyx_qrd.sv rtl/oyx_qrd_seq.sv
+rtl/oyx_qrd_lane.sv --commits 936c5bd 666c5da 268f3c7 a8c9955 0ab1013 7f03f30
+0c8f3bc 9380588 73ff52f a144970 74665b2 8aaa0b0 8071f02 f1e8eb4 2ed8452
+0893464 30145ac 0531733`, and the others took the same commits with seed 60
+and rtl/oyx_filt.sv rtl/oyx_filt_row.sv, seed 62 and rtl/oyx_eq.sv
+rtl/oyx_eq_mac.sv rtl/oyx_fbuf.sv, seed 64 and rtl/oyx_eq_interp.sv, and seed
+66 and rtl/oyx_job_check.sv rtl/oyx_job_iq.sv. The commits are those that
+select the build, size the units from MaxM and add the two-row QR lanes, the
+second filter tree, the 1,024-bit filter words, the 32 MACs with the two-array
+IQ buffer, the four interpolation lanes, the M and N checks and CONFIG. The
+groups held 21 and 42, 11 and 10, 9 and 10, 1 and 2, and 2 and 5 control and
+datapath lines. The lines of oyx_dma, oyx_aug and oyx_regs that these commits
+added are declarations, widths, assertions and a register read, which the
+draw skips. Rows 59 and 63 lie in the branches for MaxM = 8 (one row per lane
+cycle and the four-sum adder of the MAC array), which only the 8-antenna
+build elaborates, so their tests run on that build.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
