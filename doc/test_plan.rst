@@ -1495,8 +1495,8 @@ covariance alignment check. The table header gives the command.
 Rows 58 to 67 were drawn with the ``--files``, ``--commits`` and ``--build``
 options, in five draws of two rows over the QR engine, the filter formation,
 the equalizer and filter store, the interpolation stage and the descriptor
-checks, from the lines that git blame gives to the 18 commits of the
-16-antenna build. The lines that those commits added to oyx_dma, oyx_aug
+checks, from the lines that git blame gives to the 18 commits that added
+the 16-antenna build. The lines that those commits added to oyx_dma, oyx_aug
 and oyx_regs are declarations, widths, assertions and one register read, so
 no row lies there. The test cell of a row can carry the build setting
 ``RX16=1``. The copy is then built with ``make -C dv/tb build RX16=1`` or the
@@ -1516,10 +1516,11 @@ The tests named are ``unit/qrd``, ``unit/dma``, ``unit/qrd`` with
 ``irc_shape_4x4`` and ``interp_shapes_small`` run with a cycle limit of ten
 times their normal length so that a mutant that hangs is stopped by the
 watchdog.
+
 A row whose waiver begins with "equivalent" passes only when eqy proves the
 mutated module equal to the original (rows 21, 49, 58 and 61), with every
-other module boxed. A waiver that begins "equivalent in" and names a module moves
-the proof into that module. The mutated module and the modules under it are
+other module boxed. A waiver that begins "equivalent in" and names a module
+moves the proof into that module. The mutated module and the modules under it are
 then flattened into it, the other modules are boxed, and only ports and
 register outputs are matched, because the nets inside the mutated module
 differ by design. Row 54 (the W slot search of oyx_job) is proved this way in
@@ -1532,6 +1533,15 @@ Any other waiver accepts a survivor, and the target fails if more than 2
 rows carry one. Rows 11 and 44 carry one. Row 44 (the factor of oyx_wht) is
 equivalent in every reachable state, but the eqy run of ``make mutants``
 cannot prove it for a module with free inputs.
+
+Row 60 (the odd entry array of ``oyx_filt_row``) survives without a waiver,
+so ``make mutants`` fails on it. Its fault also writes the odd entry of the
+last pair of a layer with odd M, an entry that the row assembly leaves at
+zero when it reads it, so the fault is equivalent in every reachable state.
+eqy cannot prove it, because the array and the entry register differ from
+the original at that entry and the layer shape is an input of the module.
+With the fault, the 26 tests of ``dv/tb/tests_rx16.txt`` ran with exactly
+the cycle counts of the unmutated design.
 
 ``make mutants`` in ``.ci/run`` on a clean clone ran all 49 rows in 910
 seconds: 44 were killed, rows 21, 49 and 54 were proved equivalent, and

@@ -96,15 +96,14 @@ HEADER = """\
 Every row is a deliberate one-line fault, planted for mutation testing in a
 copy of the repository and never in the design. `make mutants` applies each row
 to its own copy under build/mutants and runs the named test, which must fail.
-Rows were drawn by `scripts/mutants.py draw`, which only appends. The test
-cell may name a build setting after the test (`RX16=1`), and the copy is then
-built and run with it. A row leaves
-the table only when it does not build or its line is gone. A surviving mutant
-that is accepted carries its reason in the waiver column. A waiver that begins
-with "equivalent" is not counted as one, because eqy must prove the mutated
-module equal to the original on every run instead. A waiver that begins with
-"equivalent in" and a module name has that proof made in the named module,
-with the mutated module flattened into it.
+Rows were drawn by `scripts/mutants.py draw`, which only appends. The test cell
+may name a build setting after the test (`RX16=1`), and the copy is then built
+and run with it. A row leaves the table only when it does not build or its line
+is gone. A surviving mutant that is accepted carries its reason in the waiver
+column. A waiver that begins with "equivalent" is not counted as one, because
+eqy must prove the mutated module equal to the original on every run instead. A
+waiver that begins with "equivalent in" and a module name has that proof made
+in the named module, with the mutated module flattened into it.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
@@ -273,30 +272,10 @@ def shuf(lines, count, seed):
     return result.stdout.splitlines()
 
 
-def parse_test(cell):
-    """Test name and build settings of a test cell, for example "unit/qrd RX16=1"."""
-    fields = cell.split()
-    if not fields:
-        sys.exit("mutants: FAIL, a row names no test")
-    settings = {"RX16": "0"}
-    for field in fields[1:]:
-        key, _, value = field.partition("=")
-        if key not in SETTINGS or value not in SETTINGS[key]:
-            sys.exit(f"mutants: FAIL, unknown build setting {field} of test {cell}")
-        settings[key] = value
-    return fields[0], settings
-
-
-def default_test(rel, build):
-    name = Path(rel).name
-    table = DEFAULT_TESTS_RX16 if build.get("RX16") == "1" else DEFAULT_TESTS
-    test = next(test for prefix, test in table if name.startswith(prefix))
-    return " ".join([test] + [f"{k}={v}" for k, v in build.items() if v != "0"])
-
-
 def parse_build(words):
-    build = {}
-    for word in words or []:
+    """Build settings from words such as RX16=1, each setting 0 when not given."""
+    build = {key: values[0] for key, values in SETTINGS.items()}
+    for word in words:
         key, _, value = word.partition("=")
         if key not in SETTINGS or value not in SETTINGS[key]:
             sys.exit(f"mutants: FAIL, unknown build setting {word}")
@@ -304,8 +283,23 @@ def parse_build(words):
     return build
 
 
+def parse_test(cell):
+    """Test name and build settings of a test cell, for example "unit/qrd RX16=1"."""
+    fields = cell.split()
+    if not fields:
+        sys.exit("mutants: FAIL, a row names no test")
+    return fields[0], parse_build(fields[1:])
+
+
+def default_test(rel, build):
+    name = Path(rel).name
+    table = DEFAULT_TESTS_RX16 if build["RX16"] == "1" else DEFAULT_TESTS
+    test = next(test for prefix, test in table if name.startswith(prefix))
+    return " ".join([test] + [f"{k}={v}" for k, v in build.items() if v != "0"])
+
+
 def draw(args):
-    build = parse_build(args.build)
+    build = parse_build(args.build or [])
     commits = full_hashes(args.commits) if args.commits else None
     control, data = candidates(args.files, args.since, commits)
     print(f"mutants: {len(control)} control and {len(data)} datapath lines")
