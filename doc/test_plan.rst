@@ -1540,12 +1540,22 @@ last pair of a layer with odd M, an entry that the row assembly leaves at
 zero when it reads it, so the fault is equivalent in every reachable state.
 eqy cannot prove it, because the array and the entry register differ from
 the original at that entry and the layer shape is an input of the module.
-With the fault, the 26 tests of ``dv/tb/tests_rx16.txt`` ran with exactly
-the cycle counts of the unmutated design.
+With the fault, the 26 tests of ``dv/tb/tests_rx16.txt`` and the 8 seeds
+of ``dv/unit/qrd`` with ``RX16=1`` ran with exactly the cycle counts of the
+unmutated design.
 
-``make mutants`` in ``.ci/run`` on a clean clone ran all 49 rows in 910
-seconds: 44 were killed, rows 21, 49 and 54 were proved equivalent, and
-rows 11 and 44 survived under their waivers, so the target passed.
+Before rows 58 to 67 were drawn, ``make mutants`` in ``.ci/run`` on a clean
+clone ran all 49 rows in 910 seconds: 44 were killed, rows 21, 49 and 54
+were proved equivalent, and rows 11 and 44 survived under their waivers, so
+the target passed.
+
+``scripts/mutants.py run --parallel 2 --jobs 1`` then ran all 59 rows in
+1,310 seconds on a shared machine: 51 were killed, rows 21, 49, 54, 58 and
+61 were proved equivalent, rows 11 and 44 survived under their waivers and
+row 60 survived, so the target failed. Of the 2,177 seconds that the rows
+took together, rows 58 to 67 took 642, 297 of them in the proofs of rows 58
+and 61. The 16-antenna harnesses add two builds and 71 seconds of unmutated
+test runs ahead of the rows.
 
 Not covered
 -----------

@@ -125,7 +125,7 @@ It runs the tests with `make --no-print-directory test`.
 | RTL branches hit | at least 90% | 98.8% | coverage |
 | Cover points | all | 143 of 143 reachable, 16 unreachable | coverage |
 | Proofs and covers | all pass | 16 of 16 | formal |
-| Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived | mutants |
+| Mutants | killed, at most 2 waived | 59 rows, 51 killed, 5 equivalent, 2 waived, 1 survives (known issue) | mutants |
 | Worst setup slack at WC before placement | no negative slack | +183 ps, TNS 0, commit 37b5a84 | synth |
 | Standard-cell area | least area | 76,622 um2 (598,128 cells), commit 37b5a84 | synth |
 | Area with the 69 register file macros | least area | 87,211 um2, commit 37b5a84 | synth |
@@ -228,6 +228,10 @@ build has not been synthesized or laid out as a whole.
 - Mutant rows 11 and 44 survive under waivers. Row 11 changes throughput
   only, and row 44 is equivalent in every reachable state, which eqy cannot
   prove on its module alone (test plan, section Mutants).
+- Mutant row 60 (the odd entry array of oyx_filt_row in the 16-antenna
+  build) survives without a waiver, so make mutants fails. It is equivalent
+  in every reachable state, which eqy cannot prove on its module alone, and
+  both waivers are taken (test plan, section Mutants).
 - The formal cover of a full 16-entry queue is beyond its depth, because a
   push is copied over 10 cycles, so only simulation reaches it.
 - The 16 unreachable cover points rest on arithmetic bounds, not on a proof.

@@ -51,8 +51,8 @@ read only as the entry past M, which the row assembly leaves at zero, so the
 fault is equivalent in every reachable state. eqy cannot prove it, because the
 array and the entry register differ from the original at that entry and the
 layer shape reaches the module as an input. With the fault, the 26 tests of
-dv/tb/tests_rx16.txt ran with exactly the cycle counts of the unmutated
-design, and dv/unit/qrd with RX16=1 passed on its 8 seeds.
+dv/tb/tests_rx16.txt and the 8 seeds of dv/unit/qrd with RX16=1 ran with
+exactly the cycle counts of the unmutated design.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
