@@ -1540,6 +1540,9 @@ last pair of a layer with odd M, an entry that the row assembly leaves at
 zero when it reads it, so the fault is equivalent in every reachable state.
 eqy cannot prove it, because the array and the entry register differ from
 the original at that entry and the layer shape is an input of the module.
+On ``oyx_filt_row`` alone eqy found the partition of the odd write enable
+not equivalent, and with ``oyx_filt_row`` flattened into ``oyx_filt`` it
+found one partition not equivalent and ran past the 900-second limit.
 With the fault, the 26 tests of ``dv/tb/tests_rx16.txt`` and the 8 seeds
 of ``dv/unit/qrd`` with ``RX16=1`` ran with exactly the cycle counts of the
 unmutated design.
