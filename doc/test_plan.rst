@@ -1553,10 +1553,10 @@ were proved equivalent, and rows 11 and 44 survived under their waivers, so
 the target passed.
 
 ``scripts/mutants.py run --parallel 2 --jobs 1`` then ran all 59 rows in
-1,310 seconds on a shared machine: 51 were killed, rows 21, 49, 54, 58 and
+1,193 seconds on a shared machine: 51 were killed, rows 21, 49, 54, 58 and
 61 were proved equivalent, rows 11 and 44 survived under their waivers and
-row 60 survived, so the target failed. Of the 2,177 seconds that the rows
-took together, rows 58 to 67 took 642, 297 of them in the proofs of rows 58
+row 60 survived, so the target failed. Of the 1,978 seconds that the rows
+took together, rows 58 to 67 took 535, 245 of them in the proofs of rows 58
 and 61. The 16-antenna harnesses add two builds and 71 seconds of unmutated
 test runs ahead of the rows.
 
