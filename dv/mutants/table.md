@@ -3,13 +3,14 @@
 Every row is a deliberate one-line fault, planted for mutation testing in a
 copy of the repository and never in the design. `make mutants` applies each row
 to its own copy under build/mutants and runs the named test, which must fail.
-Rows were drawn by `scripts/mutants.py draw`, which only appends. A row leaves
-the table only when it does not build or its line is gone. A surviving mutant
-that is accepted carries its reason in the waiver column. A waiver that begins
-with "equivalent" is not counted as one, because eqy must prove the mutated
-module equal to the original on every run instead. A waiver that begins with
-"equivalent in" and a module name has that proof made in the named module,
-with the mutated module flattened into it.
+Rows were drawn by `scripts/mutants.py draw`, which only appends. The test cell
+may name a build setting after the test (`RX16=1`), and the copy is then built
+and run with it. A row leaves the table only when it does not build or its line
+is gone. A surviving mutant that is accepted carries its reason in the waiver
+column. A waiver that begins with "equivalent" is not counted as one, because
+eqy must prove the mutated module equal to the original on every run instead. A
+waiver that begins with "equivalent in" and a module name has that proof made
+in the named module, with the mutated module flattened into it.
 
 A draw can be narrowed to some lines, and still picks among them with shuf.
 Rows 52 to 57 were drawn once from the lines of interference-rejection
@@ -20,6 +21,41 @@ rtl/oyx_job_iq.sv rtl/oyx_job_offset.sv rtl/oyx_job_wslot.sv --commits e86a7a2
 those two commits, which added the IRC bit, the covariance commands, the W
 slots and the covariance alignment check to oyx_job and let IRC pairs run one
 pair further ahead. The draw found 16 control and 27 datapath lines there.
+
+Rows 58 to 67 were drawn from the lines of the 16-antenna build, in five
+draws of two rows over groups of files, so that the QR engine, the filter
+formation, the equalizer and filter store, the interpolation stage and the
+descriptor checks each get rows. The first was `scripts/mutants.py draw
+--count 2 --seed 58 --build RX16=1 --files rtl/oyx_qrd.sv rtl/oyx_qrd_seq.sv
+rtl/oyx_qrd_lane.sv --commits 936c5bd 666c5da 268f3c7 a8c9955 0ab1013 7f03f30
+0c8f3bc 9380588 73ff52f a144970 74665b2 8aaa0b0 8071f02 f1e8eb4 2ed8452
+0893464 30145ac 0531733`, and the others took the same commits with seed 60
+and rtl/oyx_filt.sv rtl/oyx_filt_row.sv, seed 62 and rtl/oyx_eq.sv
+rtl/oyx_eq_mac.sv rtl/oyx_fbuf.sv, seed 64 and rtl/oyx_eq_interp.sv, and seed
+66 and rtl/oyx_job_check.sv rtl/oyx_job_iq.sv. The commits are those that
+select the build, size the units from MaxM and add the two-row QR lanes, the
+second filter tree, the 1,024-bit filter words, the 32 MACs with the two-array
+IQ buffer, the four interpolation lanes, the M and N checks and CONFIG. The
+groups held 21 and 42, 11 and 10, 9 and 10, 1 and 2, and 2 and 5 control and
+datapath lines. The lines of oyx_dma, oyx_aug and oyx_regs that these commits
+added are declarations, widths, assertions and a register read, which the
+draw skips. Rows 59 and 63 lie in the branches for MaxM = 8 (one row per lane
+cycle and the four-sum adder of the MAC array), which only the 8-antenna
+build elaborates, so their tests run on that build.
+
+Row 60 survives, and `make mutants` fails on it. It carries no waiver,
+because rows 11 and 44 hold the two that are allowed. Its fault also writes
+the odd entry array of oyx_filt_row when a pair has no odd row (the last pair
+of an odd M), since the odd flag never rises without the valid bit. That entry
+is read only as the entry past M, which the row assembly leaves at zero, so
+the fault is equivalent in every reachable state. eqy cannot prove it, because
+the array and the entry register differ from the original at that entry and
+the layer shape reaches the module as an input. Run by the script on
+oyx_filt_row alone, eqy found the partition of the odd write enable not
+equivalent, and with oyx_filt_row flattened into oyx_filt it found one
+partition not equivalent and ran past the 900-second limit. With the fault,
+the 26 tests of dv/tb/tests_rx16.txt and the 8 seeds of dv/unit/qrd with
+RX16=1 ran with exactly the cycle counts of the unmutated design.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
@@ -72,3 +108,13 @@ pair further ahead. The draw found 16 control and 27 datapath lines there.
 | 55 | rtl/oyx_job_hn.sv | 313 | data | `n_cur_q <= n_cur_q + ctx.noise_prb_stride;` | `n_cur_q <= n_cur_q - ctx.noise_prb_stride;` | tb/irc_shape_4x4 | |
 | 56 | rtl/oyx_job_hn.sv | 156 | data | `assign hn_cmd_o.is_noise = !h_cmd && !irc_q;` | `assign hn_cmd_o.is_noise = !h_cmd \|\| !irc_q;` | tb/irc_shape_4x4 | |
 | 57 | rtl/oyx_job_hn.sv | 157 | data | `assign hn_cmd_o.is_cov = !h_cmd && irc_q;` | `assign hn_cmd_o.is_cov = !h_cmd \|\| irc_q;` | tb/irc_shape_4x4 | |
+| 58 | rtl/oyx_qrd_lane.sv | 77 | control | `if (value > (RoundW + 1)'(AMax)) begin` | `if (value >= (RoundW + 1)'(AMax)) begin` | unit/qrd RX16=1 | equivalent: a value of exactly AMax is returned as AMax by either arm, so the saturated operand is unchanged (eqy on oyx_qrd_lane) |
+| 59 | rtl/oyx_qrd.sv | 122 | data | `.we_i   (load_we \|\| wb_we),` | `.we_i   (load_we && wb_we),` | unit/qrd | |
+| 60 | rtl/oyx_filt_row.sv | 73 | control | `assign entry_we[h] = entry_valid_i && entry_odd_i;` | `assign entry_we[h] = entry_valid_i \|\| entry_odd_i;` | unit/qrd RX16=1 | |
+| 61 | rtl/oyx_filt.sv | 243 | data | `odd_re_d = (sums[1].re < 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | `odd_re_d = (sums[1].re <= 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | unit/qrd RX16=1 | equivalent: a zero sum negates to zero, so the absolute value of the odd entry is unchanged (eqy on oyx_filt) |
+| 62 | rtl/oyx_eq.sv | 625 | control | `assign even_we = iq_beat_valid_i && !wr_ptr_q[0];` | `assign even_we = iq_beat_valid_i \|\| !wr_ptr_q[0];` | tb/rx16_mix_every_shape RX16=1 | |
+| 63 | rtl/oyx_eq_mac.sv | 261 | data | `+ (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | `- (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | tb/cross_build | |
+| 64 | rtl/oyx_eq_interp.sv | 300 | control | `slice_last_d = SliceW'((take_shape.m - 1'b1) >> LaneW);` | `slice_last_d = SliceW'((take_shape.m - 1'b0) >> LaneW);` | tb/rx16_mix_every_shape RX16=1 | |
+| 65 | rtl/oyx_eq_interp.sv | 420 | data | `source[t][l] = (t == 0) ? hold_q[{op_q[0].row, op_q[0].slice, LaneW'(l)}]` | `source[t][l] = (t != 0) ? hold_q[{op_q[0].row, op_q[0].slice, LaneW'(l)}]` | tb/rx16_mix_every_shape RX16=1 | |
+| 66 | rtl/oyx_job_check.sv | 34 | control | `if ((MaxM > FieldMaxM) && (words_i[1][3:0] == '0)) begin` | `if ((MaxM > FieldMaxM) && (words_i[1][3:0] != '0)) begin` | tb/rx16_mix_every_shape RX16=1 | |
+| 67 | rtl/oyx_job_check.sv | 76 | data | `\|\| (ctx_o.qm == DimW'(8));` | `\|\| (ctx_o.qm != DimW'(8));` | tb/rx16_mix_every_shape RX16=1 | |
