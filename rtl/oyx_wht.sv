@@ -53,49 +53,54 @@ module oyx_wht
   localparam int unsigned PtrW = $clog2(WhtStageBeats);
 
   // MAC array and its clients
-  logic     [      MacClients-1:0]                      mac_req_valid;
-  mac_req_t [      MacClients-1:0]                      mac_req;
-  logic     [      MacClients-1:0]                      mac_req_ready;
-  logic                                                 mac_rsp_valid;
-  mac_rsp_t [      MacClients-1:0]                      mac_rsp;
+  logic      [      MacClients-1:0]                      mac_req_valid;
+  mac_req_t  [      MacClients-1:0]                      mac_req;
+  logic      [      MacClients-1:0]                      mac_req_ready;
+  logic                                                  mac_rsp_valid;
+  mac_rsp_t  [      MacClients-1:0]                      mac_rsp;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The 4-lane clients take no tree issues
+  logic                                                  tree_valid;
+  tree_rsp_t [      MacClients-1:0]                      tree_rsp;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // W store
-  logic                                                 w_re;
-  logic     [          WAddrW-1:0]                      w_raddr;
-  wword_t                                               w_rdata;
-  logic                                                 w_we;
-  logic     [        MacLanes-1:0]                      w_wmask;
-  logic     [          WAddrW-1:0]                      w_waddr;
-  wword_t                                               w_wdata;
+  logic                                                  w_re;
+  logic      [          WAddrW-1:0]                      w_raddr;
+  wword_t                                                w_rdata;
+  logic                                                  w_we;
+  logic      [        MacLanes-1:0]                      w_wmask;
+  logic      [          WAddrW-1:0]                      w_waddr;
+  wword_t                                                w_wdata;
 
   // Outcome of each W slot
-  wfactor_t [       NumWSlots-1:0]                      wfactor_q;
-  logic     [       NumWSlots-1:0][        1:0][KW-1:0] wshift_q;
-  logic     [       NumWSlots-1:0][IrcDimW-1:0]         wm_q;
-  logic     [       NumWSlots-1:0]                      wready_q;
+  wfactor_t  [       NumWSlots-1:0]                      wfactor_q;
+  logic      [       NumWSlots-1:0][        1:0][KW-1:0] wshift_q;
+  logic      [       NumWSlots-1:0][IrcDimW-1:0]         wm_q;
+  logic      [       NumWSlots-1:0]                      wready_q;
 
   // Factor and staging
-  logic                                                 cov_valid;
-  logic     [            PtrW-1:0]                      cov_ptr;
-  logic                                                 cov_take;
-  logic                                                 cov_done;
-  logic                                                 fread_valid;
-  logic     [            PtrW-1:0]                      fread_ptr;
-  rd_beat_t                                             fread_data;
-  logic                                                 kt_valid;
-  wslot_t                                               kt_slot;
-  logic                                                 kt_occ;
-  logic     [              KW-1:0]                      kt;
-  logic                                                 done_valid;
-  wslot_t                                               done_slot;
-  wfactor_t                                             done_factor;
-  logic     [         IrcDimW-1:0]                      done_m;
-  logic                                                 stage_idle;
-  logic                                                 factor_idle;
-  logic                                                 fold_idle;
+  logic                                                  cov_valid;
+  logic      [            PtrW-1:0]                      cov_ptr;
+  logic                                                  cov_take;
+  logic                                                  cov_done;
+  logic                                                  fread_valid;
+  logic      [            PtrW-1:0]                      fread_ptr;
+  rd_beat_t                                              fread_data;
+  logic                                                  kt_valid;
+  wslot_t                                                kt_slot;
+  logic                                                  kt_occ;
+  logic      [              KW-1:0]                      kt;
+  logic                                                  done_valid;
+  wslot_t                                                done_slot;
+  wfactor_t                                              done_factor;
+  logic      [         IrcDimW-1:0]                      done_m;
+  logic                                                  stage_idle;
+  logic                                                  factor_idle;
+  logic                                                  fold_idle;
   /* verilator lint_off UNUSEDSIGNAL */
   // The fold level is watched by the cover points
-  logic     [$clog2(2*MaxN+1)-1:0]                      fold_level;
+  logic      [$clog2(2*MaxN+1)-1:0]                      fold_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
   oyx_wht_stage u_stage (
@@ -190,17 +195,19 @@ module oyx_wht
   );
 
   oyx_wht_mac u_mac (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .clear_i    (clear_i),
-      .req_valid_i(mac_req_valid),
-      .req_i      (mac_req),
-      .req_ready_o(mac_req_ready),
-      .w_re_o     (w_re),
-      .w_raddr_o  (w_raddr),
-      .w_rdata_i  (w_rdata),
-      .rsp_valid_o(mac_rsp_valid),
-      .rsp_o      (mac_rsp)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (clear_i),
+      .req_valid_i (mac_req_valid),
+      .req_i       (mac_req),
+      .req_ready_o (mac_req_ready),
+      .w_re_o      (w_re),
+      .w_raddr_o   (w_raddr),
+      .w_rdata_i   (w_rdata),
+      .rsp_valid_o (mac_rsp_valid),
+      .rsp_o       (mac_rsp),
+      .tree_valid_o(tree_valid),
+      .tree_o      (tree_rsp)
   );
 
   oyx_ram_1r1w #(

@@ -22,11 +22,15 @@ module oyx_wht_mac
 
     // Lane sums after the last issue of an operation, one copy per client
     output logic                      rsp_valid_o,
-    output mac_rsp_t [MacClients-1:0] rsp_o
+    output mac_rsp_t [MacClients-1:0] rsp_o,
+
+    // Split sums of a tree issue, one copy per client
+    output logic                       tree_valid_o,
+    output tree_rsp_t [MacClients-1:0] tree_o
 );
 
   localparam int unsigned ClientW = $clog2(MacClients);
-  localparam int unsigned SampleW = 16;
+  localparam int unsigned SampleW = MacSampleW;
   localparam int unsigned SumW = SampleW + 1;
   localparam int unsigned CoefSumW = CoefW + 1;
 
@@ -36,6 +40,8 @@ module oyx_wht_mac
     logic first;
     logic last;
     logic hi;
+    logic tree;
+    logic [LaneW:0] split;
   } ctl_t;
 
   // Grant the highest priority issue
@@ -74,6 +80,8 @@ module oyx_wht_mac
       ctl_a_q.first  <= req_i[grant_client].first;
       ctl_a_q.last   <= req_i[grant_client].last;
       ctl_a_q.hi     <= req_i[grant_client].hi;
+      ctl_a_q.tree   <= req_i[grant_client].tree;
+      ctl_a_q.split  <= req_i[grant_client].split;
     end
   end
 
@@ -85,19 +93,28 @@ module oyx_wht_mac
 
   // Resolve coefficients and form the operand sums
   coef_t [MacLanes-1:0] coef;
-  logic signed [15:0] a_d[MacLanes];
-  logic signed [15:0] b_d[MacLanes];
+  logic signed [SampleW-1:0] a_d[MacLanes];
+  logic signed [SampleW-1:0] b_d[MacLanes];
   logic signed [SumW-1:0] ab_d[MacLanes];
   logic signed [CoefW-1:0] c_d[MacLanes];
   logic signed [CoefSumW-1:0] dmc_d[MacLanes];
   logic signed [CoefSumW-1:0] cpd_d[MacLanes];
-  logic signed [15:0] a_q[MacLanes];
-  logic signed [15:0] b_q[MacLanes];
+  logic signed [SampleW-1:0] a_q[MacLanes];
+  logic signed [SampleW-1:0] b_q[MacLanes];
   logic signed [SumW-1:0] ab_q[MacLanes];
   logic signed [CoefW-1:0] c_q[MacLanes];
   logic signed [CoefSumW-1:0] dmc_q[MacLanes];
   logic signed [CoefSumW-1:0] cpd_q[MacLanes];
   ctl_t ctl_b_q;
+
+  // Lane of the W word that each lane takes on a pair issue
+  logic [LaneW-1:0] pair_lane[MacLanes];
+
+  always_comb begin
+    for (int l = 0; l < MacLanes; l++) begin
+      pair_lane[l] = (l < MacLanes / 2) ? op_q.coef_lane : op_q.coef_lane2;
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
@@ -109,6 +126,14 @@ module oyx_wht_mac
         COEF_BROADCAST: begin
           coef[l].re = CoefW'(w_rdata_i[op_q.coef_lane].re);
           coef[l].im = CoefW'(w_rdata_i[op_q.coef_lane].im);
+        end
+        COEF_PAIR: begin
+          if (WideUnit) begin
+            coef[l].re = CoefW'(w_rdata_i[pair_lane[l]].re);
+            coef[l].im = CoefW'(w_rdata_i[pair_lane[l]].im);
+          end else begin
+            coef[l] = op_q.coef_imm[l];
+          end
         end
         default: coef[l] = op_q.coef_imm[l];
       endcase
@@ -199,6 +224,12 @@ module oyx_wht_mac
   acc_t [MacLanes-1:0] acc_d;
   logic rsp_valid_q;
   logic [ClientW-1:0] rsp_client_q;
+  logic half;
+  logic tree_issue;
+
+  // The 16-lane unit takes whole 24-bit samples, so it never shifts a half product
+  assign half = !WideUnit && ctl_c_q.hi;
+  assign tree_issue = WideUnit && ctl_c_q.tree;
 
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
@@ -206,10 +237,10 @@ module oyx_wht_mac
       logic signed [AccW-1:0] k2;
       logic signed [AccW-1:0] k3;
       acc_t base;
-      k1 = AccW'(k1_q[l]) <<< (ctl_c_q.hi ? HalfShift : 0);
-      k2 = AccW'(k2_q[l]) <<< (ctl_c_q.hi ? HalfShift : 0);
-      k3 = AccW'(k3_q[l]) <<< (ctl_c_q.hi ? HalfShift : 0);
-      base = ctl_c_q.first ? '0 : acc_q[ctl_c_q.client][l];
+      k1 = AccW'(k1_q[l]) <<< (half ? HalfShift : 0);
+      k2 = AccW'(k2_q[l]) <<< (half ? HalfShift : 0);
+      k3 = AccW'(k3_q[l]) <<< (half ? HalfShift : 0);
+      base = (ctl_c_q.first || tree_issue) ? '0 : acc_q[ctl_c_q.client][l];
       acc_d[l].re = base.re + k1 - k3;
       acc_d[l].im = base.im + k1 + k2;
     end
@@ -223,7 +254,7 @@ module oyx_wht_mac
     logic signed [KeepW-1:0] im_q[MacLanes];
 
     always_ff @(posedge clk_i) begin
-      if (ctl_c_q.valid && (ctl_c_q.client == ClientW'(c))) begin
+      if (ctl_c_q.valid && (ctl_c_q.client == ClientW'(c)) && !tree_issue) begin
         for (int l = 0; l < MacLanes; l++) begin
           re_q[l] <= KeepW'(acc_d[l].re);
           im_q[l] <= KeepW'(acc_d[l].im);
@@ -242,7 +273,7 @@ module oyx_wht_mac
       rsp_valid_q  <= 1'b0;
       rsp_client_q <= '0;
     end else begin
-      rsp_valid_q  <= ctl_c_q.valid && ctl_c_q.last && !clear_i;
+      rsp_valid_q  <= ctl_c_q.valid && ctl_c_q.last && !tree_issue && !clear_i;
       rsp_client_q <= ctl_c_q.client;
     end
   end
@@ -254,8 +285,117 @@ module oyx_wht_mac
     assign rsp_o[c].lane_sums = acc_q[c];
   end
 
+  // Split adder tree, four lanes per first-stage group
+  if (WideUnit) begin : gen_tree
+    localparam int unsigned GroupLanes = 4;
+    localparam int unsigned Groups = MacLanes / GroupLanes;
+
+    if (TreeLatency != MacLatency + 2) begin : gen_bad_latency
+      $fatal(1, "The tree adds two stages after the accumulate stage");
+    end
+
+    typedef struct packed {
+      tree_sum_t lo;
+      tree_sum_t hi;
+    } split_sum_t;
+
+    typedef struct packed {
+      logic valid;
+      logic [ClientW-1:0] client;
+    } tree_ctl_t;
+
+    tree_ctl_t                 ctl_d_q;
+    tree_ctl_t                 ctl_e_q;
+    tree_ctl_t                 ctl_f_q;
+    acc_t       [MacLanes-1:0] lane_q;
+    logic       [     LaneW:0] split_d_q;
+    split_sum_t [  Groups-1:0] group_d;
+    split_sum_t [  Groups-1:0] group_q;
+    split_sum_t                total_d;
+    split_sum_t                total_q;
+
+    // Register the products of a tree issue
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ctl_d_q <= '0;
+        ctl_e_q <= '0;
+        ctl_f_q <= '0;
+      end else if (clear_i) begin
+        ctl_d_q <= '0;
+        ctl_e_q <= '0;
+        ctl_f_q <= '0;
+      end else begin
+        ctl_d_q.valid  <= ctl_c_q.valid && tree_issue;
+        ctl_d_q.client <= ctl_c_q.client;
+        ctl_e_q        <= ctl_d_q;
+        ctl_f_q        <= ctl_e_q;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ctl_c_q.valid && tree_issue) begin
+        lane_q    <= acc_d;
+        split_d_q <= ctl_c_q.split;
+      end
+    end
+
+    // Sum each group below and from the split lane
+    always_comb begin
+      for (int g = 0; g < Groups; g++) begin
+        group_d[g] = '0;
+        for (int l = g * GroupLanes; l < (g + 1) * GroupLanes; l++) begin
+          if ((LaneW + 1)'(l) < split_d_q) begin
+            group_d[g].lo.re = group_d[g].lo.re + lane_q[l].re;
+            group_d[g].lo.im = group_d[g].lo.im + lane_q[l].im;
+          end else begin
+            group_d[g].hi.re = group_d[g].hi.re + lane_q[l].re;
+            group_d[g].hi.im = group_d[g].hi.im + lane_q[l].im;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ctl_d_q.valid) begin
+        group_q <= group_d;
+      end
+    end
+
+    // Sum the groups
+    always_comb begin
+      total_d = '0;
+      for (int g = 0; g < Groups; g++) begin
+        total_d.lo.re = total_d.lo.re + group_q[g].lo.re;
+        total_d.lo.im = total_d.lo.im + group_q[g].lo.im;
+        total_d.hi.re = total_d.hi.re + group_q[g].hi.re;
+        total_d.hi.im = total_d.hi.im + group_q[g].hi.im;
+      end
+    end
+
+    always_ff @(posedge clk_i) begin
+      if (ctl_e_q.valid) begin
+        total_q <= total_d;
+      end
+    end
+
+    assign tree_valid_o = ctl_f_q.valid;
+    for (genvar c = 0; c < MacClients; c++) begin : gen_tree_rsp
+      assign tree_o[c].client = ctl_f_q.client;
+      assign tree_o[c].lo = total_q.lo;
+      assign tree_o[c].hi = total_q.hi;
+    end
+
+    `OYX_ASSERT_NEVER(SplitPastLanes, |grant && (32'(req_i[grant_client].split) > MacLanes))
+  end else begin : gen_no_tree
+    assign tree_valid_o = 1'b0;
+    assign tree_o = '0;
+
+    `OYX_ASSERT_NEVER(TreeOnFourLanes, |grant && req_i[grant_client].tree)
+    `OYX_ASSERT_NEVER(PairOnFourLanes, |grant && (req_i[grant_client].coef_src == COEF_PAIR))
+  end
+
   logic unused;
-  assign unused = ^op_q;
+  assign unused = ^{op_q, ctl_c_q.split};
 
   `OYX_ASSERT_ONEHOT0(OneGrant, grant)
   `OYX_ASSERT(GrantOnRequest, (grant & ~req_valid_i) == '0)
