@@ -190,6 +190,8 @@ module oyx_wht
       .mac_req_ready_i   (mac_req_ready[ClientFold]),
       .mac_rsp_valid_i   (mac_rsp_valid),
       .mac_rsp_i         (mac_rsp[ClientFold]),
+      .tree_valid_i      (tree_valid),
+      .tree_i            (tree_rsp[ClientFold]),
       .level_o           (fold_level),
       .idle_o            (fold_idle)
   );

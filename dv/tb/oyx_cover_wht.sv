@@ -165,9 +165,9 @@ bind oyx_wht oyx_cover_wht u_cover_wht (
 bind oyx_wht_fold oyx_cover_wht_fold u_cover_wht_fold (
     .clk_i(clk_i),
     .rst_ni(rst_ni),
-    .mant_sat(|part_sat),
-    .exp_sat_high(round_valid_q && round_last && !zero_q && (exp_sum > ExpSumW'(ExpMax))),
-    .exp_sat_low(round_valid_q && round_last && !zero_q && (exp_sum < ExpSumW'(ExpMin)))
+    .mant_sat(mant_sat),
+    .exp_sat_high(exp_sat_high),
+    .exp_sat_low(exp_sat_low)
 );
 
 // Each clamp of the factor is read where its rounding is used: P on the L
