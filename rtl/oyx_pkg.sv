@@ -303,12 +303,18 @@ package oyx_pkg;
     BANK_EQ_READING = 2'd3
   } bank_state_e;
 
-  // Largest M of an IRC job, which the whitening unit is built for
+  // Largest M of an IRC job, which the whitening unit is built for. IRC past 8
+  // antennas is built only with OYX_IRC16 defined, until the 16-antenna whitening unit
+  // is released.
+`ifdef OYX_IRC16
+  localparam int unsigned IrcMaxM = MaxM;
+`else
   localparam int unsigned IrcMaxM = 8;
+`endif
 
   // Whitening store of IRC jobs, one W slot per PRB between its factor and its
-  // last fold
-  localparam int unsigned NumWSlots = 8;
+  // last fold. The 16-antenna unit runs four pairs ahead and holds six.
+  localparam int unsigned NumWSlots = (MaxM > 8) ? 6 : 8;
   localparam int unsigned WSlotW = $clog2(NumWSlots);
   typedef logic [WSlotW-1:0] wslot_t;
 
@@ -318,16 +324,20 @@ package oyx_pkg;
     wslot_t idx;
   } wref_t;
 
-  // Whitening staging ring. IRC keeps the 36 beats of the 8-antenna build, and the
-  // ring holds at least a pair of MaxM x MaxN MMSE tasks with their noise beats
-  localparam int unsigned WhtIrcStageBeats = 36;
-  localparam int unsigned WhtPairBeats = 2 * (MaxM * MaxN / SamplesPerBeat + 1);
-  localparam int unsigned WhtStageBeats =
-      (WhtPairBeats > WhtIrcStageBeats) ? WhtPairBeats : WhtIrcStageBeats;
-
   // Covariance item: lower triangle of M x M entries of 8 bytes, 9 beats at 8 x 8
   // and 34 at 16 x 16
   localparam int unsigned CovBeatsMax = (MaxM * (MaxM + 1) + 7) / 8;
+
+  // Whitening staging ring. With one factor in flight IRC needs the 36 beats of the
+  // 8-antenna build. The 16-antenna unit holds the two tasks at the head and two PRBs
+  // (covariance and two tasks each) for its two factor contexts, 164 beats. The ring
+  // also holds at least a pair of MaxM x MaxN MMSE tasks with their noise beats.
+  localparam int unsigned WhtHBeats = MaxM * MaxN / SamplesPerBeat;
+  localparam int unsigned WhtIrcStageBeats =
+      (MaxM > 8) ? 2 * WhtHBeats + 2 * (CovBeatsMax + 2 * WhtHBeats) : 36;
+  localparam int unsigned WhtPairBeats = 2 * (MaxM * MaxN / SamplesPerBeat + 1);
+  localparam int unsigned WhtStageBeats =
+      (WhtPairBeats > WhtIrcStageBeats) ? WhtPairBeats : WhtIrcStageBeats;
 
   // Factor outcome of one IRC PRB, counted in the record
   typedef struct packed {

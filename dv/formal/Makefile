@@ -26,7 +26,9 @@ PROOFS := \
 	job_slots:prove \
 	job_slots:cover \
 	job_wslot:prove \
-	job_wslot:cover
+	job_wslot:cover \
+	job_wslot:prove_rx16 \
+	job_wslot:cover_rx16
 
 # Keep solver temporaries short-pathed, because yosys-abc hangs on a long TMPDIR
 export TMPDIR := /tmp

@@ -77,8 +77,11 @@ module oyx_job_wslot_fv
     end
   end
 
+  // Slot numbers past NumWSlots never occur, which matters at six slots
   always_comb begin
     if (first_q) assume (!rst_ni);
+    assume (32'(fold_slot_i) < NumWSlots);
+    assume (32'(free_slot_i) < NumWSlots);
   end
 
   // A slot is taken only when free and with no task of an earlier PRB waiting for its fold, the

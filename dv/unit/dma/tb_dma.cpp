@@ -33,7 +33,7 @@ constexpr int kStreamIq = 1;
 // Sizes of the build: the IQ buffer, the longest command and the IQ item of one
 // PRB and symbol at the largest pitch
 #ifdef OYX_RX16
-constexpr int kCreditCap[kNumStreams] = {36, 256};
+constexpr int kCreditCap[kNumStreams] = {164, 256};
 constexpr int kCmdBeatsW = 6;
 constexpr int kHnBeatsMax = 34;
 constexpr int kIqItemBeats = 24;
@@ -1248,8 +1248,12 @@ bool run_seed(int argc, char** argv, uint64_t seed) {
   if (!bench.drain("clear", 20000)) return false;
   if (bench.held(kStreamHn) != 15 || bench.held(kStreamIq) != 24) bench.fail("credits not held before the clear");
   bench.pulse_clear();
-  for (int i = 0; i < 2; i++) bench.add_read(kStreamHn, {3, 0x5000u + 0x1000u * static_cast<uint32_t>(i), 15, false, false});
-  bench.add_read(kStreamHn, {3, 0x7000, 6, false, false});
+  const int hn_items = kCreditCap[kStreamHn] / 15;
+  for (int i = 0; i < hn_items; i++) {
+    bench.add_read(kStreamHn, {3, 0x5000u + 0x1000u * static_cast<uint32_t>(i), 15, false, false});
+  }
+  bench.add_read(kStreamHn, {3, 0x5000u + 0x1000u * static_cast<uint32_t>(hn_items),
+                             kCreditCap[kStreamHn] - hn_items * 15, false, false});
   const int iq_items = kCreditCap[kStreamIq] / kIqItemBeats;
   const uint32_t iq_stride = std::max(0x200u, static_cast<uint32_t>(kIqItemBeats * kBeatBytes));
   for (int i = 0; i < iq_items; i++) {
