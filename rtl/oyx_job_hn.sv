@@ -44,10 +44,10 @@ module oyx_job_hn
 );
 
   // An IRC pair goes one pair further ahead, because its covariance read, factor and
-  // whitening take longer than the two pairs of an MMSE job cover. At 16 antennas the
+  // whitening take longer than the two pairs of an MMSE job cover. Past 8 antennas the
   // factor of a PRB outlasts a pair, and IRC goes two pairs further.
   localparam int unsigned MaxAhead = 2;
-  localparam int unsigned MaxAheadIrc = (MaxM > 8) ? 4 : 3;
+  localparam int unsigned MaxAheadIrc = (IrcMaxM > 8) ? 4 : 3;
   localparam int unsigned AheadW = $clog2(MaxAheadIrc + 1);
   localparam int unsigned ProductW = 2 * DimW;
 

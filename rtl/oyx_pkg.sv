@@ -313,8 +313,9 @@ package oyx_pkg;
 `endif
 
   // Whitening store of IRC jobs, one W slot per PRB between its factor and its
-  // last fold. The 16-antenna unit runs four pairs ahead and holds six.
-  localparam int unsigned NumWSlots = (MaxM > 8) ? 6 : 8;
+  // last fold. The whitening unit of IRC past 8 antennas runs four pairs ahead and
+  // holds six.
+  localparam int unsigned NumWSlots = (IrcMaxM > 8) ? 6 : 8;
   localparam int unsigned WSlotW = $clog2(NumWSlots);
   typedef logic [WSlotW-1:0] wslot_t;
 
@@ -324,20 +325,21 @@ package oyx_pkg;
     wslot_t idx;
   } wref_t;
 
-  // Covariance item: lower triangle of M x M entries of 8 bytes, 9 beats at 8 x 8
-  // and 34 at 16 x 16
-  localparam int unsigned CovBeatsMax = (MaxM * (MaxM + 1) + 7) / 8;
-
-  // Whitening staging ring. With one factor in flight IRC needs the 36 beats of the
-  // 8-antenna build. The 16-antenna unit holds the two tasks at the head and two PRBs
-  // (covariance and two tasks each) for its two factor contexts, 164 beats. The ring
+  // Whitening staging ring. With one factor in flight IRC needs 36 beats. The unit of
+  // IRC past 8 antennas holds the two tasks at the head and two PRBs (covariance and
+  // two tasks each) for its two factor contexts, 164 beats at 16 antennas. The ring
   // also holds at least a pair of MaxM x MaxN MMSE tasks with their noise beats.
-  localparam int unsigned WhtHBeats = MaxM * MaxN / SamplesPerBeat;
+  localparam int unsigned WhtHBeats = IrcMaxM * MaxN / SamplesPerBeat;
+  localparam int unsigned WhtCovBeats = (IrcMaxM * (IrcMaxM + 1) + 7) / 8;
   localparam int unsigned WhtIrcStageBeats =
-      (MaxM > 8) ? 2 * WhtHBeats + 2 * (CovBeatsMax + 2 * WhtHBeats) : 36;
+      (IrcMaxM > 8) ? 2 * WhtHBeats + 2 * (WhtCovBeats + 2 * WhtHBeats) : 36;
   localparam int unsigned WhtPairBeats = 2 * (MaxM * MaxN / SamplesPerBeat + 1);
   localparam int unsigned WhtStageBeats =
       (WhtPairBeats > WhtIrcStageBeats) ? WhtPairBeats : WhtIrcStageBeats;
+
+  // Covariance item: lower triangle of M x M entries of 8 bytes, 9 beats at 8 x 8
+  // and 34 at 16 x 16
+  localparam int unsigned CovBeatsMax = (MaxM * (MaxM + 1) + 7) / 8;
 
   // Factor outcome of one IRC PRB, counted in the record
   typedef struct packed {

@@ -27,8 +27,8 @@ PROOFS := \
 	job_slots:cover \
 	job_wslot:prove \
 	job_wslot:cover \
-	job_wslot:prove_rx16 \
-	job_wslot:cover_rx16
+	job_wslot:prove_irc16 \
+	job_wslot:cover_irc16
 
 # Keep solver temporaries short-pathed, because yosys-abc hangs on a long TMPDIR
 export TMPDIR := /tmp

@@ -30,10 +30,14 @@ constexpr int kNumStreams = 2;
 constexpr int kStreamHn = 0;
 constexpr int kStreamIq = 1;
 
-// Sizes of the build: the IQ buffer, the longest command and the IQ item of one
+// Sizes of the build: the credit caps, the longest command and the IQ item of one
 // PRB and symbol at the largest pitch
-#ifdef OYX_RX16
+#if defined(OYX_RX16) && defined(OYX_IRC16)
 constexpr int kCreditCap[kNumStreams] = {164, 256};
+#elif defined(OYX_RX16)
+constexpr int kCreditCap[kNumStreams] = {36, 256};
+#endif
+#ifdef OYX_RX16
 constexpr int kCmdBeatsW = 6;
 constexpr int kHnBeatsMax = 34;
 constexpr int kIqItemBeats = 24;
