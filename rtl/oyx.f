@@ -34,6 +34,7 @@ rtl/oyx_dma.sv
 rtl/oyx_wht_mul.sv
 rtl/oyx_wht_mac.sv
 rtl/oyx_wht_stage.sv
+rtl/oyx_wht_stage_pair.sv
 rtl/oyx_wht_factor_issue.sv
 rtl/oyx_wht_factor_sums.sv
 rtl/oyx_wht_factor_seq.sv
