@@ -85,6 +85,8 @@ class Bench {
     phase("IRC shapes", 40, 0, 0, 1.0, 0.15);
     phase("IRC and MMSE mixed", 40, 0, 0, 0.6, 0.15);
     phase("IRC under stalls", 30, 0, 0, 1.0, 0.1, 0.4);
+    clear_phase();
+    phase("IRC after a clear", 20, 0, 0, 0.8, 0.1);
     std::printf("wht_stage: seed %u: %d whitened tasks (%d of %d parts nonzero), %d plain tasks, %llu issues, "
                 "%llu cycles\n",
                 seed_, whitened_, nonzero_, 2 * parts_, plain_, static_cast<unsigned long long>(top_->issues_o),
@@ -405,6 +407,7 @@ class Bench {
     // Outputs of the cycle just clocked
     dma_credits_ += top_->dma_credit_o;
     if (dma_credits_ > kStageBeats) fail("%d ring credits returned, above %d", dma_credits_, kStageBeats);
+    if (top_->kt_valid_o) shift_cycle_ = cycle_;
     if (top_->kt_valid_o) {
       if (kts_.empty()) {
         fail("task shift without a whitened task");
@@ -435,6 +438,13 @@ class Bench {
                got.slot, want.slot, got.is_noise, want.is_noise, got.w_valid, got.w_idx, want.w_valid, want.w_idx,
                got.last, want.last, got.killed, want.killed, got.data[0], want.data[0], got.data[7], want.data[7]);
         }
+        if (got.is_noise && shift_cycle_ != 0) {
+          const uint64_t span = cycle_ - shift_cycle_;
+          span_sum_ += span;
+          span_max_ = std::max(span_max_, span);
+          spans_++;
+          shift_cycle_ = 0;
+        }
         expect_.pop_front();
         const int owner = owner_.front();
         owner_.pop_front();
@@ -442,6 +452,49 @@ class Bench {
         checked_++;
       }
     }
+  }
+
+  // Clear in the middle of traffic; the DMA and aug restore their credits with it
+  void clear_phase() {
+    std::printf("wht_stage: seed %u phase clear in mid-traffic\n", seed_);
+    std::fflush(stdout);
+    kill_share_ = 0.1;
+    shapes(0, 0, 0.8);
+    const int until = range(50, 1500);
+    for (int c = 0; c < until; c++) {
+      if (send_.empty()) {
+        const int slot = range(0, kSlots - 1);
+        bool free_slot = false;
+        for (bool busy : w_busy_) free_slot = free_slot || !busy;
+        if (!irc_[slot] || free_slot) queue_prb(slot);
+      }
+      step(0.8, 0.05);
+    }
+    top_->dma_valid_i = 0;
+    top_->cov_take_i = 0;
+    top_->cov_done_i = 0;
+    top_->w_we_i = 0;
+    top_->wf_we_i = 0;
+    top_->aug_credit_i = 0;
+    top_->clear_i = 1;
+    tick();
+    top_->clear_i = 0;
+    std::printf("wht_stage: seed %u: cleared at cycle %llu with %zu beats to send and %zu expected\n", seed_,
+                static_cast<unsigned long long>(cycle_), send_.size(), expect_.size());
+    send_.clear();
+    expect_.clear();
+    owner_.clear();
+    kts_.clear();
+    aug_return_.clear();
+    covs_.clear();
+    taken_.clear();
+    writes_.clear();
+    writing_ = false;
+    covs_taken_ = 0;
+    covs_done_ = 0;
+    w_busy_.fill(false);
+    dma_credits_ = kStageBeats;
+    if (!top_->idle_o) fail("not idle after the clear");
   }
 
   void phase(const char* name, int prbs, int fixed_m, int fixed_n, double irc_share, double kill_share,
@@ -476,6 +529,13 @@ class Bench {
     for (int i = 0; i < 50 && !top_->idle_o; i++) step(0.0, 0.0);
     if (!top_->idle_o) fail("not idle after phase %s", name);
     const uint64_t used = top_->issues_o - issues;
+    if (spans_ != 0) {
+      std::printf("wht_stage: seed %u phase %s: task shift to noise beat %.1f cycles on average, %llu at most\n",
+                  seed_, name, static_cast<double>(span_sum_) / spans_, static_cast<unsigned long long>(span_max_));
+    }
+    spans_ = 0;
+    span_sum_ = 0;
+    span_max_ = 0;
     std::printf("wht_stage: seed %u phase %s: %d whitened tasks, %llu issues, %llu cycles, %d beats checked\n", seed_,
                 name, whitened_ - whitened, static_cast<unsigned long long>(used),
                 static_cast<unsigned long long>(cycle_ - start), checked_);
@@ -511,6 +571,10 @@ class Bench {
   std::deque<uint64_t> taken_;
   std::deque<Write> writes_;
   bool writing_ = false;
+  uint64_t shift_cycle_ = 0;
+  uint64_t span_sum_ = 0;
+  uint64_t span_max_ = 0;
+  uint64_t spans_ = 0;
   int dma_credits_ = kStageBeats;
 };
 
