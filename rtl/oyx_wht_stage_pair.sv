@@ -64,6 +64,7 @@ module oyx_wht_stage_pair
   localparam int unsigned TermW = $clog2(MaxM);
   localparam int unsigned PairW = $clog2(MaxM / 2);
   localparam int unsigned WWords = MaxM / 2 + 1;
+  localparam int unsigned ClientW = $clog2(MacClients);
   localparam int unsigned HbW = 5;
   localparam int unsigned ZW = 46;
   localparam int signed KMax = 15;
@@ -277,16 +278,17 @@ module oyx_wht_stage_pair
   assign item_factor = wfactor_i[prb_w_q.idx];
   assign item_plain = prb_killed_q || !prb_w_q.valid || (item_factor.mode == MODE_ZERO);
 
-  // Factor reads go first
+  // Read both banks, the factor first when both want the same one
   always_comb begin
     bank_re = '0;
     bank_raddr = '0;
+    if (hread) begin
+      bank_re[hread_ptr[0]] = 1'b1;
+      bank_raddr[hread_ptr[0]] = BankW'(hread_ptr >> 1);
+    end
     if (fread_valid_i) begin
       bank_re[fread_ptr_i[0]] = 1'b1;
       bank_raddr[fread_ptr_i[0]] = BankW'(fread_ptr_i >> 1);
-    end else if (hread) begin
-      bank_re[hread_ptr[0]] = 1'b1;
-      bank_raddr[hread_ptr[0]] = BankW'(hread_ptr >> 1);
     end
   end
 
@@ -297,7 +299,7 @@ module oyx_wht_stage_pair
       hread_irc_q <= 1'b0;
       fread_odd_q <= 1'b0;
     end else begin
-      hread_q     <= hread && !fread_valid_i && !clear_i;
+      hread_q     <= hread;
       hread_odd_q <= hread_ptr[0];
       hread_irc_q <= irc_q[hread_ptr];
       fread_odd_q <= fread_ptr_i[0];
@@ -314,17 +316,17 @@ module oyx_wht_stage_pair
   logic pass_ret;
   logic copy_ret;
 
-  assign pass_ret = hread_q && (state_q == HEAD_PASS);
-  assign copy_ret = hread_q && (state_q == HEAD_COPY);
+  assign pass_ret  = hread_q && (state_q == HEAD_PASS);
+  assign copy_ret  = hread_q && (state_q == HEAD_COPY);
   assign hread_ptr = ring_add(head_q, rd_off_q);
 
   always_comb begin
     unique case (state_q)
-      HEAD_FWD:  hread = (rd_off_q < count_q) && (aug_credit_q != '0) && !(hread_q && !ret_fwd);
+      HEAD_FWD: hread = (rd_off_q < count_q) && (aug_credit_q != '0) && !(hread_q && !ret_fwd);
       HEAD_PASS, HEAD_COPY: hread = (got_q + rd_off_q < h_beats) && (rd_off_q < count_q);
-      default:   hread = 1'b0;
+      default: hread = 1'b0;
     endcase
-    if (fread_valid_i || clear_i) begin
+    if ((fread_valid_i && (fread_ptr_i[0] == hread_ptr[0])) || clear_i) begin
       hread = 1'b0;
     end
   end
@@ -336,21 +338,21 @@ module oyx_wht_stage_pair
   always_ff @(posedge clk_i) begin
     if (copy_ret) begin
       if (got_q[0]) begin
-        task_odd_q[HalfW'(got_q >> 1)] <= ret.data;
+        task_odd_q[HalfW'(got_q>>1)] <= ret.data;
       end else begin
-        task_even_q[HalfW'(got_q >> 1)] <= ret.data;
+        task_even_q[HalfW'(got_q>>1)] <= ret.data;
       end
     end
   end
 
   // Bit length of the task's largest part
-  logic        [    15:0] hmax_q;
-  logic        [    15:0] hmax_d;
-  logic        [ HbW-1:0] hb;
-  logic signed [    KW:0] kt_raw;
-  logic signed [  KW-1:0] kt;
-  logic signed [  KW-1:0] kt_q;
-  logic signed [    KW:0] zshift;
+  logic        [   15:0] hmax_q;
+  logic        [   15:0] hmax_d;
+  logic        [HbW-1:0] hb;
+  logic signed [   KW:0] kt_raw;
+  logic signed [ KW-1:0] kt;
+  logic signed [ KW-1:0] kt_q;
+  logic signed [   KW:0] zshift;
 
   always_comb begin
     hmax_d = hmax_q;
@@ -511,15 +513,16 @@ module oyx_wht_stage_pair
 
   // Round the sums of a pair in the cycle they arrive; rows 2q + 1 and 2q are in the
   // lower and upper lanes
-  logic                                   wh_rsp;
-  logic        [    PairW:0]              res_count_q;
-  logic        [    PairW:0]              pairs;
-  logic                                   rnd_valid_q;
-  logic                                   rnd_two_q;
-  cplx16_t     [MacLanes-1:0]             rnd_q;
+  logic                   whiten_sums;
+  logic                   wh_rsp;
+  logic    [     PairW:0] res_count_q;
+  logic    [     PairW:0] pairs;
+  logic                   rnd_valid_q;
+  logic                   rnd_two_q;
+  cplx16_t [MacLanes-1:0] rnd_q;
 
-  assign wh_rsp = mac_rsp_valid_i && (mac_rsp_i.client == ClientWhiten[$bits(mac_rsp_i.client)-1:0])
-      && (state_q == HEAD_ISSUE) && !clear_i;
+  assign whiten_sums = mac_rsp_valid_i && (mac_rsp_i.client == ClientW'(ClientWhiten));
+  assign wh_rsp = whiten_sums && (state_q == HEAD_ISSUE) && !clear_i;
   assign pairs = (PairW + 1)'((item_m + 1'b1) >> 1);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -543,18 +546,18 @@ module oyx_wht_stage_pair
   // Pack the N or 2N entries of a pair behind the partial beat, row 2q first. Up to two
   // beats fill at once; the second leaves in the next cycle, which is free because a
   // pair takes at least two issues.
-  logic    [                  PosW-1:0]       pos_q;
-  cplx16_t [        SamplesPerBeat-1:0]       pack_q;
-  logic                                       spill_valid_q;
-  rd_beat_t                                   spill_q;
-  cplx16_t [      3*SamplesPerBeat-1:0]       packed_d;
-  logic    [                       5:0]       pair_count;
-  logic    [                       5:0]       fill_total;
-  logic    [                  PosW-1:0]       pos_d;
-  logic                                       pack_emit;
-  logic    [                  PosW-4:0]       beat_index;
-  rd_beat_t                                   pack_beat;
-  rd_beat_t                                   spill_d;
+  logic     [            PosW-1:0] pos_q;
+  cplx16_t  [  SamplesPerBeat-1:0] pack_q;
+  logic                            spill_valid_q;
+  rd_beat_t                        spill_q;
+  cplx16_t  [3*SamplesPerBeat-1:0] packed_d;
+  logic     [                 5:0] pair_count;
+  logic     [                 5:0] fill_total;
+  logic     [            PosW-1:0] pos_d;
+  logic                            pack_emit;
+  logic     [            PosW-4:0] beat_index;
+  rd_beat_t                        pack_beat;
+  rd_beat_t                        spill_d;
 
   always_comb begin
     pair_count = rnd_two_q ? 6'({item_n, 1'b0}) : 6'(item_n);
@@ -879,21 +882,24 @@ module oyx_wht_stage_pair
   `OYX_ASSERT_NEVER(CovDoneBeforeTake, cov_done_i && (cov_done_q == cov_taken_q))
   `OYX_ASSERT(CovDoneWithinTaken, 6'(cov_taken_q - cov_done_q) <= 6'd2)
 
+  `OYX_ASSERT_NEVER(BankReadTwice, hread && fread_valid_i && (hread_ptr[0] == fread_ptr_i[0]))
+
   // Task buffer
   `OYX_ASSERT_NEVER(CopyBeyondBuffer, copy_ret && (32'(got_q) >= TaskBeats))
   `OYX_ASSERT_NEVER(IssueBeforeCopy, mac_req_valid_o && (got_q != h_beats))
   `OYX_ASSERT_NEVER(CopyDuringIssue, copy_ret && issue_q)
 
   // Issues and sums
-  `OYX_ASSERT(RequestHeld,
-              (mac_req_valid_o && !mac_req_ready_i && !clear_i) |=>
-              (clear_i || (mac_req_valid_o && $stable(mac_req_o))))
+  `OYX_ASSERT(
+      RequestHeld,
+      (mac_req_valid_o && !mac_req_ready_i && !clear_i) |=> (clear_i || (mac_req_valid_o && $stable
+      (mac_req_o))))
   `OYX_ASSERT_NEVER(IssueOutsideState, mac_req_valid_o && (state_q != HEAD_ISSUE))
-  `OYX_ASSERT_NEVER(UpperLanesAtOddTerm,
-                    mac_req_valid_o && (DimW'(term_q) == odd_row) && (|mac_req_o.lanes[MacLanes-1:Group]))
+  `OYX_ASSERT_NEVER(
+      UpperLanesAtOddTerm,
+      mac_req_valid_o && (DimW'(term_q) == odd_row) && (|mac_req_o.lanes[MacLanes-1:Group]))
   `OYX_ASSERT_NEVER(SumsBeyondPairs,
-                    mac_rsp_valid_i && (mac_rsp_i.client == ClientWhiten[$bits(mac_rsp_i.client)-1:0])
-                    && ((state_q != HEAD_ISSUE) || (res_count_q >= pairs)))
+                    whiten_sums && ((state_q != HEAD_ISSUE) || (res_count_q >= pairs)))
   `OYX_ASSERT(WhitenShiftInRange,
               wh_rsp |-> ((32'(zshift_q) >= ZShiftMin) && (32'(zshift_q) <= ZShiftMax)))
 

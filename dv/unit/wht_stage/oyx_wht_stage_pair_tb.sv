@@ -67,8 +67,8 @@ module oyx_wht_stage_pair_tb
   always_comb begin
     shape = '0;
     for (int s = 0; s < NumSlots; s++) begin
-      shape[s].m = shape_m_i[s];
-      shape[s].n = shape_n_i[s];
+      shape[s].m   = shape_m_i[s];
+      shape[s].n   = shape_n_i[s];
       shape[s].irc = shape_irc_i[s];
     end
   end
@@ -118,15 +118,15 @@ module oyx_wht_stage_pair_tb
     end
   end
 
-  logic     mac_req_valid;
-  mac_req_t mac_req;
-  logic     mac_req_ready;
-  logic     mac_rsp_valid;
-  mac_rsp_t mac_rsp;
+  logic                mac_req_valid;
+  mac_req_t            mac_req;
+  logic                mac_req_ready;
+  logic                mac_rsp_valid;
+  mac_rsp_t            mac_rsp;
   logic     [PtrW-1:0] cov_ptr;
-  rd_beat_t fread_data;
-  wslot_t   kt_slot;
-  logic     kt_occ;
+  rd_beat_t            fread_data;
+  wslot_t              kt_slot;
+  logic                kt_occ;
 
   oyx_wht_stage_pair u_dut (
       .clk_i           (clk_i),
@@ -202,7 +202,7 @@ module oyx_wht_stage_pair_tb
         logic signed [63:0] s_re;
         logic signed [63:0] s_im;
         wx_t c;
-        c = wstore_q[mac_req.waddr][(l < MacLanes / 2) ? mac_req.coef_lane : mac_req.coef_lane2];
+        c = wstore_q[mac_req.waddr][(l<MacLanes/2)?mac_req.coef_lane : mac_req.coef_lane2];
         c_re = mac_req.lanes[l] ? 64'(c.re) : 64'sd0;
         c_im = mac_req.lanes[l] ? 64'(c.im) : 64'sd0;
         x_re = 64'(mac_req.sample[l].re);
