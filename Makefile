@@ -10,17 +10,18 @@ LINT_WAIVERS := rtl/oyx_lint.vlt
 FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 # Unit testbenches, each in dv/unit/<name> with its own Makefile and a test target
-UNIT_TBS := dma qrd wht
+UNIT_TBS := dma qrd wht wht_stage
 
 # Top-level tests, one per line of dv/tb/tests.txt, run through dv/tb/Makefile
 TOP_TESTS := dv/tb/tests.txt
 
 # Unit testbenches run again with a setting: the QR unit at two lanes, a
-# reduced layout size of syn/config.mk, and the QR unit, the DMA and the
-# whitening unit on the 16-antenna build. Then a short list of jobs with N up
+# reduced layout size of syn/config.mk, the QR unit, the DMA and the
+# whitening unit on the 16-antenna build, and the DMA of that build with IRC
+# past 8 antennas. Then a short list of jobs with N up
 # to 2 on a top level built with all three reduced settings, whose watchdogs
 # are doubled because its jobs take up to twice the cycles
-REDUCED_UNITS := qrd:LANES=2 qrd:RX16=1 dma:RX16=1 wht:RX16=1
+REDUCED_UNITS := qrd:LANES=2 qrd:RX16=1 dma:RX16=1 dma:IRC16=1 wht:RX16=1
 REDUCED_TESTS := dv/tb/tests_reduced.txt
 REDUCED_PARAMS := QrdLanes=2 EqLayersPerCycle=1 DemapLayers=1
 REDUCED_ARGS := +cycle_scale=2

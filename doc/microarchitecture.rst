@@ -1946,6 +1946,17 @@ make -C dv/unit/wht test RX16=1 runs the unit testbench on this build. Its
 MMSE jobs take M up to 16, its IRC jobs M up to 8, and a phase of 16 x 8
 MMSE pairs checks every H, noise and row entry that passes through.
 
+The staging and whitening of the 16-lane unit is its own module,
+oyx_wht_stage_pair, with the ports of oyx_wht_stage. Defining OYX_IRC16 sets
+IrcMaxM to MaxM, and with it the 164-beat ring, six W slots and a lead of
+four pairs. The two factor contexts must report cov_done_i in the order in
+which they took their covariance items, because the head frees the items in
+ring order. make -C dv/unit/wht_stage test runs the module alone on that
+build, with an array stand-in that returns exact lane sums and withholds
+grants at random. It compares every whitened beat, noise word and task shift
+with the model's whitening at M up to 16, and checks that a 16 x 8 task
+takes 72 issues.
+
 DMA and the IQ buffer size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 

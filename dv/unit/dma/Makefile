@@ -8,11 +8,11 @@ RTL := $(ROOT)/rtl
 JOBS ?= 2
 SEEDS ?= 1 2 3
 
-# RX16=1 builds the 16-antenna build in its own folder, and IRC16=1 with it takes
-# IRC past 8 antennas, whose whitening staging holds 164 beats
+# RX16=1 builds the 16-antenna build in its own folder. IRC16=1 builds it with IRC
+# past 8 antennas, whose whitening staging holds 164 beats.
 RX16 ?= 0
 IRC16 ?= 0
-ifeq ($(RX16)$(IRC16),11)
+ifeq ($(IRC16),1)
 BUILD_DIR ?= $(ROOT)/build/unit/dma_irc16
 BUILD_DEFINES := +define+OYX_RX16 +define+OYX_IRC16
 BUILD_CFLAGS := -DOYX_RX16 -DOYX_IRC16
