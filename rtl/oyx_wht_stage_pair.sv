@@ -266,15 +266,31 @@ module oyx_wht_stage_pair
   logic        [  DimW-1:0] item_m;
   logic        [  DimW-1:0] item_n;
   logic        [CountW-1:0] h_beats;
+  logic        [CountW-1:0] h_beats_q;
   logic        [ ElemW-1:0] mn;
+  logic        [ ElemW-1:0] mn_q;
   wfactor_t                 item_factor;
   logic                     item_plain;
   logic                     ret_fwd;
 
   assign item_m = shape_i[item_q.slot].m;
   assign item_n = shape_i[item_q.slot].n;
-  assign mn = ElemW'(item_m) * ElemW'(item_n);
-  assign h_beats = CountW'((mn + ElemW'(7)) >> 3);
+  // Size the item when its first beat is read, to keep the products off the read and
+  // credit paths
+  logic [CountW-1:0] cov_free_q;
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == HEAD_FWD && hread_q && !ret_fwd) begin
+      logic [ElemW-1:0] entries;
+      entries = ElemW'(shape_i[ret.slot].m) * ElemW'(shape_i[ret.slot].n);
+      mn_q <= entries;
+      h_beats_q <= CountW'((entries + ElemW'(7)) >> 3);
+      cov_free_q <= cov_beats(shape_i[ret.slot].m);
+    end
+  end
+
+  assign mn = mn_q;
+  assign h_beats = h_beats_q;
   assign item_factor = wfactor_i[prb_w_q.idx];
   assign item_plain = prb_killed_q || !prb_w_q.valid || (item_factor.mode == MODE_ZERO);
 
@@ -410,25 +426,33 @@ module oyx_wht_stage_pair
   assign step_granted = mac_req_valid_o && mac_req_ready_i;
   assign issue_start = (state_q == HEAD_SHIFT) && (aug_take != '0);
 
+  // Form the step after the current one; the grant only loads it, so it stays off
+  // the sample select
+  logic [PairW-1:0] pair_next;
+  logic [TermW-1:0] term_next;
+  logic [ PosW-1:0] offset_next;
+  logic             step_load;
+
+  assign step_load = issue_start || step_granted;
+
   always_comb begin
-    pair_d   = pair_q;
-    term_d   = term_q;
-    offset_d = offset_q;
+    pair_next   = pair_q;
+    term_next   = term_q + 1'b1;
+    offset_next = offset_q + PosW'(item_n);
     if (issue_start) begin
-      pair_d   = '0;
-      term_d   = '0;
-      offset_d = '0;
-    end else if (step_granted) begin
-      if (DimW'(term_q) != last_term) begin
-        term_d   = term_q + 1'b1;
-        offset_d = offset_q + PosW'(item_n);
-      end else begin
-        pair_d   = pair_q + 1'b1;
-        term_d   = '0;
-        offset_d = '0;
-      end
+      pair_next   = '0;
+      term_next   = '0;
+      offset_next = '0;
+    end else if (DimW'(term_q) == last_term) begin
+      pair_next   = pair_q + 1'b1;
+      term_next   = '0;
+      offset_next = '0;
     end
   end
+
+  assign pair_d   = step_load ? pair_next : pair_q;
+  assign term_d   = step_load ? term_next : term_q;
+  assign offset_d = step_load ? offset_next : offset_q;
 
   // Form the issue of the next step from the task buffer
   mac_req_t req_d;
@@ -446,7 +470,7 @@ module oyx_wht_stage_pair
     logic fold_back;
     cplx16_t sample;
 
-    beat = offset_d[PosW-1:3];
+    beat = offset_next[PosW-1:3];
     lo_index = HalfW'(beat >> 1);
     hi_index = HalfW'((beat + 1'b1) >> 1);
     if (beat[0]) begin
@@ -455,23 +479,23 @@ module oyx_wht_stage_pair
       window = {task_odd_q[lo_index], task_even_q[lo_index]};
     end
 
-    row_odd = DimW'({pair_d, 1'b1});
-    row_even = DimW'({pair_d, 1'b0});
+    row_odd = DimW'({pair_next, 1'b1});
+    row_even = DimW'({pair_next, 1'b0});
     last = (row_odd < item_m) ? row_odd : row_even;
-    fold_back = ({1'b0, term_d, 1'b0} > (TermW + 2)'(item_m));
-    word = fold_back ? item_m - DimW'(term_d) : DimW'(term_d);
+    fold_back = ({1'b0, term_next, 1'b0} > (TermW + 2)'(item_m));
+    word = fold_back ? item_m - DimW'(term_next) : DimW'(term_next);
 
     req_d = '0;
-    req_d.first = (term_d == '0);
-    req_d.last = (DimW'(term_d) == last);
+    req_d.first = (term_next == '0);
+    req_d.last = (DimW'(term_next) == last);
     req_d.coef_src = COEF_PAIR;
-    req_d.coef_lane = LaneW'(fold_back ? row_odd - DimW'(term_d) : row_odd);
-    req_d.coef_lane2 = LaneW'(fold_back ? row_even - DimW'(term_d) : row_even);
+    req_d.coef_lane = LaneW'(fold_back ? row_odd - DimW'(term_next) : row_odd);
+    req_d.coef_lane2 = LaneW'(fold_back ? row_even - DimW'(term_next) : row_even);
     req_d.waddr = WAddrW'(prb_w_q.idx) * WAddrW'(WWords) + WAddrW'(word);
     for (int n = 0; n < Group; n++) begin
-      sample = window[4'(offset_d[2:0])+4'(n)];
+      sample = window[4'(offset_next[2:0])+4'(n)];
       req_d.lanes[n] = (DimW'(n) < item_n) && (row_odd < item_m);
-      req_d.lanes[Group+n] = (DimW'(n) < item_n) && (DimW'(term_d) <= row_even);
+      req_d.lanes[Group+n] = (DimW'(n) < item_n) && (DimW'(term_next) <= row_even);
       req_d.sample[n].re = MacSampleW'(sample.re);
       req_d.sample[n].im = MacSampleW'(sample.im);
       req_d.sample[Group+n].re = MacSampleW'(sample.re);
@@ -503,7 +527,7 @@ module oyx_wht_stage_pair
   end
 
   always_ff @(posedge clk_i) begin
-    if (issue_start || step_granted) begin
+    if (step_load) begin
       req_q <= req_d;
     end
   end
@@ -658,7 +682,7 @@ module oyx_wht_stage_pair
       end
     end
     if (state_q == HEAD_COV && (cov_done_q != cov_passed_q)) begin
-      free_beats = cov_beats(item_m);
+      free_beats = cov_free_q;
     end
     if (pass_ret) begin
       free_beats = CountW'(1);
