@@ -1955,7 +1955,10 @@ ring order. make -C dv/unit/wht_stage test runs the module alone on that
 build, with an array stand-in that returns exact lane sums and withholds
 grants at random. It compares every whitened beat, noise word and task shift
 with the model's whitening at M up to 16, and checks that a 16 x 8 task
-takes 72 issues.
+takes 72 issues. make synth with SYNTH_UNIT=oyx_wht_stage_pair and
+VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives 66,740 standard cells
+(7,999 um2) and the ten fakeregfile_128x64 of the ring, with 885 ps of setup
+slack at the slow corner before placement.
 
 DMA and the IQ buffer size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
