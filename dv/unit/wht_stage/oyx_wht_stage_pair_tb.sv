@@ -56,6 +56,8 @@ module oyx_wht_stage_pair_tb
     input  logic                          mac_ready_en_i,
     output logic [        31:0]           issues_o,
     output logic                          kt_valid_o,
+    output logic [  WSlotW-1:0]           kt_slot_o,
+    output logic                          kt_occ_o,
     output logic [      KW-1:0]           kt_o,
     output logic                          idle_o
 );
@@ -148,8 +150,8 @@ module oyx_wht_stage_pair_tb
       .fread_data_o    (fread_data),
       .wfactor_i       (wfactor_q),
       .kt_valid_o      (kt_valid_o),
-      .kt_slot_o       (kt_slot),
-      .kt_occ_o        (kt_occ),
+      .kt_slot_o       (kt_slot_o),
+      .kt_occ_o        (kt_occ_o),
       .kt_o            (kt_o),
       .mac_req_valid_o (mac_req_valid),
       .mac_req_o       (mac_req),
@@ -227,6 +229,6 @@ module oyx_wht_stage_pair_tb
   `OYX_ASSERT_NEVER(WordBeyondStore, mac_req_valid && (32'(mac_req.waddr) >= WDepth))
 
   logic unused;
-  assign unused = ^{cov_ptr, fread_data, kt_slot, kt_occ};
+  assign unused = ^{cov_ptr, fread_data};
 
 endmodule

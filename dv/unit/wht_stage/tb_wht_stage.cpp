@@ -283,6 +283,7 @@ class Bench {
       } else {
         queue_item(slot, false, false, h_beats, true, w_idx, false, words, nullptr);
         const oyx::WhitenOut out = oyx::wht_whiten(m, n, factor, h);
+        kt_refs_.push_back(2 * w_idx + t);
         std::vector<uint32_t> result;
         for (const auto& row : out.h) {
           for (const auto& x : row) {
@@ -414,7 +415,13 @@ class Bench {
       } else {
         const int kt = static_cast<int8_t>(static_cast<uint8_t>(top_->kt_o << 1)) >> 1;
         if (kt != kts_.front()) fail("task shift %d, model %d", kt, kts_.front());
+        const int ref = 2 * static_cast<int>(top_->kt_slot_o) + static_cast<int>(top_->kt_occ_o);
+        if (ref != kt_refs_.front()) {
+          fail("task shift for W slot %d occasion %d, expected slot %d occasion %d", ref / 2, ref % 2,
+               kt_refs_.front() / 2, kt_refs_.front() % 2);
+        }
         kts_.pop_front();
+        kt_refs_.pop_front();
       }
     }
     if (top_->aug_valid_o) {
@@ -485,6 +492,7 @@ class Bench {
     expect_.clear();
     owner_.clear();
     kts_.clear();
+    kt_refs_.clear();
     aug_return_.clear();
     covs_.clear();
     taken_.clear();
@@ -564,6 +572,7 @@ class Bench {
   std::deque<Beat> expect_;
   std::deque<int> owner_;
   std::deque<int> kts_;
+  std::deque<int> kt_refs_;
   std::deque<uint64_t> aug_return_;
   std::vector<CovItem> covs_;
   size_t covs_taken_ = 0;
