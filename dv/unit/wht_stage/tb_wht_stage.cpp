@@ -84,7 +84,9 @@ class Bench {
     phase("16 x 8 tasks", 12, 16, 8, 1.0, 0.0);
     phase("IRC shapes", 40, 0, 0, 1.0, 0.15);
     phase("IRC and MMSE mixed", 40, 0, 0, 0.6, 0.15);
-    phase("IRC under stalls", 30, 0, 0, 1.0, 0.1, 0.4);
+    fread_rate_ = 0.6;
+    phase("IRC under stalls and factor reads", 30, 0, 0, 1.0, 0.1, 0.4);
+    fread_rate_ = 0.15;
     clear_phase();
     phase("IRC after a clear", 20, 0, 0, 0.8, 0.1);
     std::printf("wht_stage: seed %u: %d whitened tasks (%d of %d parts nonzero), %d plain tasks, %llu issues, "
@@ -397,7 +399,7 @@ class Bench {
         writing_ = false;
       }
     }
-    top_->fread_valid_i = chance(0.15);
+    top_->fread_valid_i = chance(fread_rate_);
     top_->fread_ptr_i = static_cast<uint8_t>(range(0, kStageBeats - 1));
     top_->mac_ready_en_i = !chance(stall);
 
@@ -564,6 +566,7 @@ class Bench {
   int parts_ = 0;
   int nonzero_ = 0;
   double kill_share_ = 0.0;
+  double fread_rate_ = 0.15;
   std::array<int, kSlots> m_{};
   std::array<int, kSlots> n_{};
   std::array<bool, kSlots> irc_{};
