@@ -5,7 +5,10 @@
 module oyx_wht_stage_pair_tb
   import oyx_pkg::*;
   import oyx_wht_pkg::*;
-(
+#(
+    // Run the issues through oyx_wht_mac and a W store macro instead of the stand-in
+    parameter bit RealArray = 1'b0
+) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
     input  logic                          clear_i,
@@ -165,64 +168,134 @@ module oyx_wht_stage_pair_tb
   // the grant of the last issue, with grants withheld at random
   localparam int unsigned Delay = MacLatency;
 
-  logic signed [63:0] acc_re[MacLanes];
-  logic signed [63:0] acc_im[MacLanes];
-  logic [Delay-1:0] pipe_valid_q;
-  mac_rsp_t pipe_q[Delay];
   logic [31:0] issues_q;
-
-  assign mac_req_ready = mac_req_valid && mac_ready_en_i && !clear_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pipe_valid_q <= '0;
       issues_q <= '0;
-    end else begin
-      pipe_valid_q <= {pipe_valid_q[Delay-2:0], 1'b0};
-      if (mac_req_ready) begin
-        issues_q <= issues_q + 1;
-        if (mac_req.last) begin
+    end else if (mac_req_valid && mac_req_ready) begin
+      issues_q <= issues_q + 1;
+    end
+  end
+
+  assign issues_o = issues_q;
+
+  if (!RealArray) begin : gen_stand_in
+    logic signed [63:0] acc_re[MacLanes];
+    logic signed [63:0] acc_im[MacLanes];
+    logic [Delay-1:0] pipe_valid_q;
+    mac_rsp_t pipe_q[Delay];
+
+    assign mac_req_ready = mac_req_valid && mac_ready_en_i && !clear_i;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        pipe_valid_q <= '0;
+      end else begin
+        pipe_valid_q <= {pipe_valid_q[Delay-2:0], 1'b0};
+        if (mac_req_ready && mac_req.last) begin
           pipe_valid_q[0] <= 1'b1;
         end
-      end
-      if (clear_i) begin
-        pipe_valid_q <= '0;
+        if (clear_i) begin
+          pipe_valid_q <= '0;
+        end
       end
     end
-  end
 
-  always_ff @(posedge clk_i) begin
-    for (int d = 1; d < Delay; d++) begin
-      pipe_q[d] <= pipe_q[d-1];
-    end
-    if (mac_req_ready) begin
-      for (int l = 0; l < MacLanes; l++) begin
-        logic signed [63:0] c_re;
-        logic signed [63:0] c_im;
-        logic signed [63:0] x_re;
-        logic signed [63:0] x_im;
-        logic signed [63:0] s_re;
-        logic signed [63:0] s_im;
-        wx_t c;
-        c = wstore_q[mac_req.waddr][(l<MacLanes/2)?mac_req.coef_lane : mac_req.coef_lane2];
-        c_re = mac_req.lanes[l] ? 64'(c.re) : 64'sd0;
-        c_im = mac_req.lanes[l] ? 64'(c.im) : 64'sd0;
-        x_re = 64'(mac_req.sample[l].re);
-        x_im = 64'(mac_req.sample[l].im);
-        s_re = (mac_req.first ? 64'sd0 : acc_re[l]) + c_re * x_re - c_im * x_im;
-        s_im = (mac_req.first ? 64'sd0 : acc_im[l]) + c_re * x_im + c_im * x_re;
-        acc_re[l] <= s_re;
-        acc_im[l] <= s_im;
-        pipe_q[0].lane_sums[l].re <= AccW'(s_re);
-        pipe_q[0].lane_sums[l].im <= AccW'(s_im);
+    always_ff @(posedge clk_i) begin
+      for (int d = 1; d < Delay; d++) begin
+        pipe_q[d] <= pipe_q[d-1];
       end
-      pipe_q[0].client <= $bits(pipe_q[0].client)'(ClientWhiten);
+      if (mac_req_ready) begin
+        for (int l = 0; l < MacLanes; l++) begin
+          logic signed [63:0] c_re;
+          logic signed [63:0] c_im;
+          logic signed [63:0] x_re;
+          logic signed [63:0] x_im;
+          logic signed [63:0] s_re;
+          logic signed [63:0] s_im;
+          wx_t c;
+          c = wstore_q[mac_req.waddr][(l < MacLanes / 2) ? mac_req.coef_lane : mac_req.coef_lane2];
+          c_re = mac_req.lanes[l] ? 64'(c.re) : 64'sd0;
+          c_im = mac_req.lanes[l] ? 64'(c.im) : 64'sd0;
+          x_re = 64'(mac_req.sample[l].re);
+          x_im = 64'(mac_req.sample[l].im);
+          s_re = (mac_req.first ? 64'sd0 : acc_re[l]) + c_re * x_re - c_im * x_im;
+          s_im = (mac_req.first ? 64'sd0 : acc_im[l]) + c_re * x_im + c_im * x_re;
+          acc_re[l] <= s_re;
+          acc_im[l] <= s_im;
+          pipe_q[0].lane_sums[l].re <= AccW'(s_re);
+          pipe_q[0].lane_sums[l].im <= AccW'(s_im);
+        end
+        pipe_q[0].client <= $bits(pipe_q[0].client)'(ClientWhiten);
+      end
     end
-  end
 
-  assign mac_rsp_valid = pipe_valid_q[Delay-1];
-  assign mac_rsp = pipe_q[Delay-1];
-  assign issues_o = issues_q;
+    assign mac_rsp_valid = pipe_valid_q[Delay-1];
+    assign mac_rsp = pipe_q[Delay-1];
+
+  end else begin : gen_array
+    // The fold and factor ports issue empty operations at random, so the whitening
+    // waits behind them as it does in the unit
+    logic     [MacClients-1:0] req_valid;
+    mac_req_t [MacClients-1:0] req;
+    logic     [MacClients-1:0] req_ready;
+    mac_rsp_t [MacClients-1:0] rsp;
+    logic                      w_re;
+    logic     [    WAddrW-1:0] w_raddr;
+    wword_t                    w_rdata;
+    logic                      tree_valid;
+    tree_rsp_t [MacClients-1:0] tree;
+    logic                      other_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        other_q <= 1'b0;
+      end else begin
+        other_q <= !mac_ready_en_i;
+      end
+    end
+
+    always_comb begin
+      req_valid = '0;
+      req = '0;
+      req_valid[ClientFactor] = !mac_ready_en_i;
+      req[ClientFactor].coef_src = COEF_IMM;
+      req[ClientFactor].first = 1'b1;
+      req[ClientFactor].last = other_q;
+      req_valid[ClientWhiten] = mac_req_valid;
+      req[ClientWhiten] = mac_req;
+    end
+
+    assign mac_req_ready = req_ready[ClientWhiten];
+
+    oyx_wht_mac u_mac (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .clear_i     (clear_i),
+        .req_valid_i (req_valid),
+        .req_i       (req),
+        .req_ready_o (req_ready),
+        .w_re_o      (w_re),
+        .w_raddr_o   (w_raddr),
+        .w_rdata_i   (w_rdata),
+        .rsp_valid_o (mac_rsp_valid),
+        .rsp_o       (rsp),
+        .tree_valid_o(tree_valid),
+        .tree_o      (tree)
+    );
+
+    always_ff @(posedge clk_i) begin
+      if (w_re) begin
+        w_rdata <= wstore_q[w_raddr];
+      end
+    end
+
+    assign mac_rsp = rsp[ClientWhiten];
+
+    logic unused_array;
+    assign unused_array = ^{tree_valid, tree};
+  end
 
   `OYX_ASSERT_NEVER(PairCoefficientSource, mac_req_valid && (mac_req.coef_src != COEF_PAIR))
   `OYX_ASSERT_NEVER(PerLaneIssue, mac_req_valid && mac_req.tree)
