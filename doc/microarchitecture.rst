@@ -1951,11 +1951,12 @@ oyx_wht_stage_pair, with the ports of oyx_wht_stage. Defining OYX_IRC16 sets
 IrcMaxM to MaxM, and with it the 164-beat ring, six W slots and a lead of
 four pairs. The two factor contexts must report cov_done_i in the order in
 which they took their covariance items, because the head frees the items in
-ring order. make -C dv/unit/wht_stage test runs the module alone on that
-build, with an array stand-in that returns exact lane sums and withholds
-grants at random. It compares every whitened beat, noise word and task shift
-with the model's whitening at M up to 16, and checks that a 16 x 8 task
-takes 72 issues. make synth with SYNTH_UNIT=oyx_wht_stage_pair and
+ring order. make -C dv/unit/wht_stage test runs the module on that build
+twice, once with an array stand-in that returns exact lane sums and withholds
+grants at random, and once through oyx_wht_mac with the factor port taking
+the array at random. It compares every whitened beat, noise word and task
+shift with the model's whitening at M up to 16, clears the module in
+mid-traffic, and checks that a 16 x 8 task takes 72 issues. make synth with SYNTH_UNIT=oyx_wht_stage_pair and
 VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives 66,740 standard cells
 (7,999 um2) and the ten fakeregfile_128x64 of the ring, with 885 ps of setup
 slack at the slow corner before placement.
