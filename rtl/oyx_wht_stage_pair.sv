@@ -219,7 +219,7 @@ module oyx_wht_stage_pair
       cov_taken_q   <= '0;
       cov_done_q    <= '0;
     end else begin
-      walk_q <= ((walk_q > free_beats) ? walk_q - free_beats : '0) + CountW'(walk_step);
+      walk_q <= (walk_q + CountW'(walk_step) > free_beats) ? walk_q + CountW'(walk_step) - free_beats : '0;
       cov_arrived_q <= cov_arrived_q + 6'(dma_beat_valid_i && dma_beat_i.is_cov && dma_beat_i.last);
       cov_taken_q <= cov_taken_q + 6'(cov_take_i);
       cov_done_q <= cov_done_q + 6'(cov_done_i);
@@ -903,6 +903,7 @@ module oyx_wht_stage_pair
 
   // Covariance items
   `OYX_ASSERT_NEVER(CovItemLost, cov_take_i && !cov_valid_o)
+  `OYX_ASSERT(WalkerWithinStage, walk_q <= count_q)
   `OYX_ASSERT_NEVER(CovDoneBeforeTake, cov_done_i && (cov_done_q == cov_taken_q))
   `OYX_ASSERT(CovDoneWithinTaken, 6'(cov_taken_q - cov_done_q) <= 6'd2)
 
