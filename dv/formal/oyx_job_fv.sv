@@ -176,6 +176,7 @@ module oyx_job_fv
     if (eoj_valid_i) assume (started_q[eoj_i.slot] && !eoj_q[eoj_i.slot]);
     if (stat_valid_i) assume (started_q[stat_i.slot] && !eoj_q[stat_i.slot]);
     if (wslot_free_valid_i) assume (!dut.u_hn.u_wslot.free_q[wslot_free_i]);
+    if (wslot_free_valid_i) assume (32'(wslot_free_i) < NumWSlots);
     if (rd_err_valid_i) assume (started_q[rd_err_slot_i]);
     if (wr_err_valid_i) assume (started_q[wr_err_slot_i]);
     if (clear_i) assume (idle && !desc_valid_i);
@@ -279,7 +280,10 @@ module oyx_job_fv
     end
   end
 
-  // Reach a slot reused after its record, and an IRC job three pairs ahead of the QR engine
+  // Reach a slot reused after its record, and an IRC job at its lead ahead of the QR engine,
+  // three pairs or four past 8 antennas
+  localparam int unsigned IrcLead = (IrcMaxM > 8) ? 4 : 3;
+
   logic [NumSlots-1:0] reused_q;
 
   always_ff @(posedge clk_i) begin
@@ -295,7 +299,7 @@ module oyx_job_fv
   always_comb begin
     if (rst_ni && !first_q) begin
       cover (start && reused_q[start_slot] && (jobs_active == JobsW'(NumSlots - 1)));
-      cover (dut.u_hn.irc_q && (dut.u_hn.ahead_q == 2'd3));
+      cover (dut.u_hn.irc_q && (32'(dut.u_hn.ahead_q) == IrcLead));
     end
   end
 
