@@ -32,8 +32,8 @@ Running the plan
      - Yosys reads the whole design and fails on a latch, a combinational
        loop, a conflicting driver or an undriven wire
    * - ``make test``
-     - The unit testbenches in ``dv/unit/dma``, ``dv/unit/qrd`` and
-       ``dv/unit/wht``, every
+     - The unit testbenches in ``dv/unit/dma``, ``dv/unit/qrd``,
+       ``dv/unit/wht`` and ``dv/unit/wht_stage``, every
        top-level test of ``dv/tb/tests.txt``, and the reduced layout sizes
        described under Reduced layout sizes
    * - ``make coverage``
@@ -1201,7 +1201,20 @@ beat 11 on. A failing beat in each burst must give two errors, the item
 start first. The third holds every credit, fills the IQ buffer to its cap
 of 256 beats, and fails if one more beat is issued before a credit
 returns. The read rate for 24-beat IQ reads must reach 0.55 beats per
-cycle. ``make test`` runs this build too.
+cycle. ``make test`` runs this build too, and again with ``IRC16=1``, where
+the H, noise and covariance stream has the 164 credits of the staging ring
+of the 16-lane whitening unit and the hold check fills them all.
+
+The unit testbench in ``dv/unit/wht_stage`` runs ``oyx_wht_stage_pair`` with
+``OYX_RX16`` and ``OYX_IRC16`` defined, once with an array stand-in and once
+through ``oyx_wht_mac``. It sends covariance items and one or two H items per
+PRB at M from 1 to 16 and N up to 8, mixed with MMSE tasks, killed and
+slotless PRBs and ZERO factors, while a factor stand-in takes and finishes
+the covariance items in order, at most two at a time, writes their W words
+and reads the ring at random. Every beat to aug, noise word and task shift
+is compared with the model's whitening of random W, and a 16 x 8 task must
+take 72 issues. One phase clears the unit in mid-traffic and the next checks
+the tasks that follow.
 
 The 16-antenna build
 --------------------
@@ -1441,11 +1454,13 @@ assertions on checks them at full size.
        nothing of it is left, and no command or pair names a posted slot.
        The pairs that the command generator counts ahead of the QR engine
        equal those waiting for a bank plus the one being issued, so the
-       count never wraps for MMSE or IRC jobs (up to three ahead)
+       count never wraps for MMSE or IRC jobs (up to three ahead). The
+       ``prove_irc16`` task shows the same with ``OYX_RX16`` and
+       ``OYX_IRC16`` defined (six W slots, up to four ahead)
    * - ``job_slots.sby`` cover
      - cover, depth 40
      - A slot reused after its record, and an IRC job three pairs ahead of
-       the QR engine
+       the QR engine, four in the ``cover_irc16`` task
    * - ``job_wslot.sby`` prove
      - k-induction, k = 1
      - A W slot is taken only when free and with no fold of an earlier PRB
@@ -1454,7 +1469,9 @@ assertions on checks them at full size.
        releases each slot once after the last fold of its PRB
    * - ``job_wslot.sby`` cover
      - cover, depth 24
-     - All eight W slots in use, and a slot reused after its release
+     - All eight W slots in use, and a slot reused after its release. The
+       ``prove_irc16`` and ``cover_irc16`` tasks repeat the proof and the
+       covers with the six W slots of ``OYX_IRC16``
    * - ``dma_rd.sby`` outstanding, idle, credits
      - k-induction, k = 1
      - Outstanding read bursts agree between issue, bus and tracker (at
