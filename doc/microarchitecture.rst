@@ -1957,8 +1957,8 @@ grants at random, and once through oyx_wht_mac with the factor port taking
 the array at random. It compares every whitened beat, noise word and task
 shift with the model's whitening at M up to 16, clears the module in
 mid-traffic, and checks that a 16 x 8 task takes 72 issues. make synth with SYNTH_UNIT=oyx_wht_stage_pair and
-VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives 66,740 standard cells
-(7,999 um2) and the ten fakeregfile_128x64 of the ring, with 885 ps of setup
+VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives 65,822 standard cells
+(7,878 um2) and the ten fakeregfile_128x64 of the ring, with 564 ps of setup
 slack at the slow corner before placement.
 
 DMA and the IQ buffer size
