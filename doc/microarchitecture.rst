@@ -1946,6 +1946,21 @@ make -C dv/unit/wht test RX16=1 runs the unit testbench on this build. Its
 MMSE jobs take M up to 16, its IRC jobs M up to 8, and a phase of 16 x 8
 MMSE pairs checks every H, noise and row entry that passes through.
 
+The staging and whitening of the 16-lane unit is its own module,
+oyx_wht_stage_pair, with the ports of oyx_wht_stage. Defining OYX_IRC16 sets
+IrcMaxM to MaxM, and with it the 164-beat ring, six W slots and a lead of
+four pairs. The two factor contexts must report cov_done_i in the order in
+which they took their covariance items, because the head frees the items in
+ring order. make -C dv/unit/wht_stage test runs the module on that build
+twice, once with an array stand-in that returns exact lane sums and withholds
+grants at random, and once through oyx_wht_mac with the factor port taking
+the array at random. It compares every whitened beat, noise word and task
+shift with the model's whitening at M up to 16, clears the module in
+mid-traffic, and checks that a 16 x 8 task takes 72 issues. make synth with SYNTH_UNIT=oyx_wht_stage_pair and
+VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives 65,822 standard cells
+(7,878 um2) and the ten fakeregfile_128x64 of the ring, with 564 ps of setup
+slack at the slow corner before placement.
+
 DMA and the IQ buffer size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
