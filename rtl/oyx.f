@@ -38,6 +38,10 @@ rtl/oyx_wht_factor_issue.sv
 rtl/oyx_wht_factor_sums.sv
 rtl/oyx_wht_factor_seq.sv
 rtl/oyx_wht_factor.sv
+rtl/oyx_wht_factor_operands.sv
+rtl/oyx_wht_factor_exact.sv
+rtl/oyx_wht_factor_ctx.sv
+rtl/oyx_wht_factor_pair.sv
 rtl/oyx_wht_fold.sv
 rtl/oyx_wht.sv
 
