@@ -220,13 +220,16 @@ module oyx_wht_factor_ctx
   logic [IrcMaxM-1:0] y_valid_q;
   logic [IrcMaxM-1:0] rsq_pend_q;
   logic [IdxW:0] rsq_open_q;
+  logic rsq_own;
 
   // Column c: sums waiting for the exact path, P' and the partial pivot of row c + 1
   logic [IdxW-1:0] col_q;
   logic [IrcMaxM-1:0] sum_valid_q;
-  acc_t sum_q[IrcMaxM];
-  logic sum_square_q;
+  acc_t [IrcMaxM-1:0] sum_q;
   logic [IdxW-1:0] sum_row0_q;
+  logic square_valid_q;
+  logic signed [AccW-1:0] square_q;
+  logic [IdxW-1:0] square_row_q;
   wx_t [IrcMaxM-1:0] pword_q;
   logic [IrcMaxM-1:0] pword_valid_q;
   logic signed [AccW-1:0] partial_q;
@@ -257,6 +260,7 @@ module oyx_wht_factor_ctx
   logic [IrcMaxM-1:0] col_rows;
   logic p_ready;
   logic col_ops;
+  logic l_we;
 
   always_comb begin
     for (int r = 0; r < IrcMaxM; r++) begin
@@ -314,12 +318,13 @@ module oyx_wht_factor_ctx
   logic dispatch_s;
   logic row_zero;
 
+  // A y or an L column that arrives now is taken by the issue, which reads it a cycle later
   assign dispatch_l = issue_free && (state_q == C_RUN) && col_ops && !l_sent_q && p_ready &&
-      y_valid_q[col_q];
-  assign dispatch_sq = issue_free && (state_q == C_RUN) && col_ops && l_done_q && !sq_sent_q &&
-      !dispatch_l;
+      (y_valid_q[col_q] || (rsq_own && (rsq_rsp_i.tag[IdxW:1] == col_q)));
+  assign dispatch_sq = issue_free && (state_q == C_RUN) && col_ops && (l_done_q || l_we) &&
+      !sq_sent_q && !dispatch_l;
   assign dispatch_p = issue_free && (state_q == C_RUN) && col_ops && (col_q != '0) &&
-      !p_sent_q && u_valid_q[col_q] && !dispatch_l && !dispatch_sq;
+      !p_sent_q && !dispatch_l && !dispatch_sq;
   assign dispatch_t = issue_free && (state_q == C_RUN) && !srows_done_q && (srow_q != '0) &&
       (s_word_q == s_words) && (s_back_q == s_words) && y_valid_q[srow_q] && !t_sent_q &&
       !w_active_q && !dispatch_l && !dispatch_sq && !dispatch_p;
@@ -360,7 +365,6 @@ module oyx_wht_factor_ctx
   endfunction
 
   // Operands
-  logic l_we;
   wx_t [MacLanes-1:0] l_word;
   tag_t lane_tag;
   tag_t tree_tag;
@@ -519,10 +523,14 @@ module oyx_wht_factor_ctx
 
   logic ex_first_pivot;
   logic ex_diag_pivot;
+  logic ex_square;
+  logic ex_sum;
 
   assign ex_first_pivot = (state_q == C_RUN) && !piv0_sent_q;
   assign ex_diag_pivot = (state_q == C_DIAG) && (diag_issue_q < (IdxW + 1)'(m_q));
-  assign ex_valid_o = ex_first_pivot || ex_diag_pivot || ((state_q == C_RUN) && sum_any);
+  assign ex_square = (state_q == C_RUN) && square_valid_q;
+  assign ex_sum = (state_q == C_RUN) && sum_any && !square_valid_q && u_valid_q[col_q];
+  assign ex_valid_o = ex_first_pivot || ex_diag_pivot || ex_square || ex_sum;
 
   always_comb begin
     ex_cross_o = 1'b0;
@@ -538,9 +546,14 @@ module oyx_wht_factor_ctx
       ex_row_o   = ex_first_pivot ? '0 : diag_issue_q[IdxW-1:0];
       ex_col_o   = ex_row_o;
       ex_value_o = '0;
+    end else if (ex_square) begin
+      ex_pivot_o = 1'b1;
+      ex_use_partial_o = 1'b1;
+      ex_row_o = square_row_q;
+      ex_col_o = square_row_q;
+      ex_value_o = '0;
+      ex_value_o.re = square_q;
     end else if (sum_pick == '0) begin
-      ex_pivot_o = sum_square_q;
-      ex_use_partial_o = sum_square_q;
       ex_row_o = sum_row0_q;
       ex_col_o = sum_row0_q;
     end else begin
@@ -570,8 +583,6 @@ module oyx_wht_factor_ctx
       end
     end
   end
-
-  logic rsq_own;
 
   assign rsq_valid_o = (rsq_pend_q != '0) && running;
   assign rsq_row_o = rsq_pick;
@@ -628,6 +639,7 @@ module oyx_wht_factor_ctx
       rsq_pend_q <= '0;
       rsq_open_q <= '0;
       sum_valid_q <= '0;
+      square_valid_q <= 1'b0;
       pword_valid_q <= '0;
       partial_valid_q <= 1'b0;
       ex_open_q <= '0;
@@ -649,6 +661,7 @@ module oyx_wht_factor_ctx
       rsq_pend_q <= '0;
       rsq_open_q <= '0;
       sum_valid_q <= '0;
+      square_valid_q <= 1'b0;
       pword_valid_q <= '0;
       partial_valid_q <= 1'b0;
       ex_open_q <= '0;
@@ -682,6 +695,8 @@ module oyx_wht_factor_ctx
           piv0_sent_q <= 1'b1;
         end else if (ex_diag_pivot) begin
           diag_issue_q <= diag_issue_q + 1'b1;
+        end else if (ex_square) begin
+          square_valid_q <= 1'b0;
         end else begin
           sum_valid_q[sum_pick] <= 1'b0;
         end
@@ -716,8 +731,7 @@ module oyx_wht_factor_ctx
         for (int r = 0; r < IrcMaxM; r++) begin
           sum_q[r] <= '0;
         end
-        sum_square_q <= 1'b0;
-        sum_row0_q   <= IdxW'(1);
+        sum_row0_q <= IdxW'(1);
       end
       if (dispatch_p) begin
         p_sent_q <= 1'b1;
@@ -729,8 +743,7 @@ module oyx_wht_factor_ctx
             sum_valid_q[r] <= 1'b1;
           end
         end
-        sum_square_q <= 1'b0;
-        sum_row0_q   <= lane_tag.col + 1'b1;
+        sum_row0_q <= lane_tag.col + 1'b1;
       end
       if (tree_sums && (tree_tag.kind == OP_PT)) begin
         sum_q[slot_lo[IdxW-1:0]] <= tree_rsp_i.lo;
@@ -740,8 +753,7 @@ module oyx_wht_factor_ctx
           sum_valid_q[slot_hi[IdxW-1:0]] <= 1'b1;
         end
         if (item_lo == '0) begin
-          sum_square_q <= 1'b0;
-          sum_row0_q   <= tree_tag.col + 1'b1;
+          sum_row0_q <= tree_tag.col + 1'b1;
         end
       end
 
@@ -757,10 +769,9 @@ module oyx_wht_factor_ctx
         sq_sent_q <= 1'b1;
       end
       if (lane_sums && (lane_tag.kind == OP_SQ)) begin
-        sum_q[0] <= mac_rsp_i.lane_sums[0];
-        sum_valid_q[0] <= 1'b1;
-        sum_square_q <= 1'b1;
-        sum_row0_q <= lane_tag.col + 1'b1;
+        square_q <= mac_rsp_i.lane_sums[0].re;
+        square_valid_q <= 1'b1;
+        square_row_q <= lane_tag.col + 1'b1;
       end
       if ((state_q == C_RUN) && col_ops && sq_sent_q && l_done_q) begin
         col_q <= col_q + 1'b1;
@@ -921,6 +932,7 @@ module oyx_wht_factor_ctx
     piv0_sent_q <= 1'b0;
     diag_issue_q <= '0;
     sum_valid_q <= '0;
+    square_valid_q <= 1'b0;
     pword_valid_q <= '0;
     partial_valid_q <= 1'b0;
     u_valid_q <= '0;

@@ -51,7 +51,7 @@ module oyx_wht_factor_operands
   endfunction
 
   // Store, row by row below the diagonal
-  wx_t l_q[LEntries];
+  wx_t [LEntries-1:0] l_q;
 
   for (genvar i = 1; i < IrcMaxM; i++) begin : gen_row
     for (genvar k = 0; k < i; k++) begin : gen_col
