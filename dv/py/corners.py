@@ -7,6 +7,7 @@ import sys
 
 import numpy as np
 
+import accuracy
 import oyx_model
 import reference
 
@@ -112,6 +113,8 @@ IRC_RE = 48
 # only a few bits after the task shift.
 IRC_KNOWN_FIGURES = [
     ("negative diagonal entry whitened by the floored diagonal", "negative_diagonal_4x2", -32.6),
+    ("negative diagonal entry whitened by the floored diagonal, 16 antennas", "negative_diagonal_16x8",
+     -19.9),
 ]
 
 # Words of the factor may saturate for a nearly singular R, and for an
@@ -223,17 +226,18 @@ def irc_corner_prbs():
     return cases
 
 
-def irc_corners():
-    """Run the IRC corners; returns the failure count."""
-    print(f"\ncorners IRC: model against float IRC at the covariance and noise floors, seed "
-          f"{IRC_CORNER_SEED}, {IRC_RE} REs per task")
+def irc_corners(prbs=None, seed=IRC_CORNER_SEED, label="corners IRC"):
+    """Run the IRC corners, the 8-antenna set unless prbs are given; returns the failure count."""
+    print(f"\n{label}: model against float IRC at the covariance and noise floors, seed "
+          f"{seed}, {IRC_RE} REs per task")
     failures = 0
-    for prb in irc_corner_prbs():
+    for prb in irc_corner_prbs() if prbs is None else prbs:
         m, n, qm = prb["m"], prb["n"], prb["qm"]
         oyx_model.ranges_start()
         out = oyx_model.run_irc_prb(prb["r"], prb["h"], qm, prb["y"])
         table = oyx_model.ranges_stop()
-        covariances, mode, floored = reference.effective_covariance(prb["h"], prb["r"], m)
+        covariances, mode, floored = reference.effective_covariance(
+            prb["h"], prb["r"], m, prb.get("rounding_diagonal", False))
         known = {name: figure for _, name, figure in IRC_KNOWN_FIGURES}.get(prb["name"])
         worst = -np.inf
         checks = []
@@ -328,7 +332,7 @@ def irc_corners():
         failed = [name for name, ok in checks if not ok]
         print(f"  {'pass' if not failed else 'FAIL on ' + ', '.join(failed)}")
         failures += 1 if failed else 0
-    print(f"corners IRC: {failures} PRBs failed on mode, counters, W, word formats, MSE (bound "
+    print(f"{label}: {failures} PRBs failed on mode, counters, W, word formats, MSE (bound "
           f"{MSE_BOUND}), a known figure or the MMSE comparison")
     return failures
 
@@ -513,12 +517,11 @@ def main():
         print(f"corners: {label} ({name}), worst x error {got:.1f} dB, known {figure:.1f} dB, "
               f"bound {bound:.1f} dB: {'pass' if ok else 'FAIL, worse than known'}")
         worse += 0 if ok else 1
+    # The IRC corners have M of at most 8, so they run on both builds
+    failures += irc_corners()
     if wide:
-        print("\ncorners IRC: the 16-antenna IRC corners are not run, because IRC with M above 8 has "
-              "no arithmetic yet and the model refuses it: NOT RUN")
-        failures += 1
-    else:
-        failures += irc_corners()
+        import irc16
+        failures += irc_corners(irc16.corner_prbs(), irc16.IRC_RX16_CORNER_SEED, "corners IRC RX16")
     failures += interp_corners(wide)
     return 1 if failures or worse else 0
 
