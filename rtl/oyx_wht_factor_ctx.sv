@@ -991,6 +991,11 @@ module oyx_wht_factor_ctx
                     lane_sums && (lane_tag.kind == OP_PL) && ((sum_valid_q & col_rows) != '0))
   `OYX_ASSERT_NEVER(PartialOverwritten,
                     res_valid_i && (res_ctx_i == Index) && !res_cross_i && partial_valid_q && !stop)
+  `OYX_ASSERT_NEVER(SquareOverwritten, lane_sums && (lane_tag.kind == OP_SQ) && square_valid_q)
+  `OYX_ASSERT(WordHeld, (w_valid_o && !w_ready_i && !clear_i) |=> (stop || (w_valid_o && $stable
+                        ({w_waddr_o, w_wmask_o}))))
+  `OYX_ASSERT(SumsBeforeTheirRow,
+              (tree_sums && (tree_tag.kind == OP_S)) |-> (tree_tag.col == srow_q) && !t_sent_q)
   `OYX_ASSERT_NEVER(RowOverwritten, lane_sums && (lane_tag.kind == OP_T) && w_active_q)
   `OYX_ASSERT_NEVER(PivotTwice,
                     piv_valid_i && (piv_ctx_i == Index) && !stop && u_valid_q[piv_row_i])
