@@ -6,6 +6,7 @@ module oyx_wht_factor_tb
 (
     input logic clk_i,
     input logic rst_ni,
+    input logic clear_i,
 
     // Staging ring, written by the harness
     input logic                               ring_we_i,
@@ -80,6 +81,8 @@ module oyx_wht_factor_tb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       level_q <= '0;
+    end else if (clear_i) begin
+      level_q <= '0;
     end else begin
       if (cov_take) begin
         for (int i = 0; i < 3; i++) begin
@@ -131,7 +134,7 @@ module oyx_wht_factor_tb
   oyx_wht_factor_pair u_dut (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .clear_i        (1'b0),
+      .clear_i        (clear_i),
       .shape_i        (shape),
       .cov_valid_i    (level_q != '0),
       .cov_ptr_i      (item_q[0]),
@@ -185,7 +188,7 @@ module oyx_wht_factor_tb
   oyx_wht_mac u_mac (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (1'b0),
+      .clear_i     (clear_i),
       .req_valid_i (mac_valid),
       .req_i       (mac_req),
       .req_ready_o (mac_ready),
@@ -246,7 +249,7 @@ module oyx_wht_factor_tb
   oyx_rsqrt u_rsqrt (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .clear_i    (1'b0),
+      .clear_i    (clear_i),
       .req_valid_i(rsq_valid_all),
       .req_i      (rsq_req_all),
       .req_ready_o(rsq_ready),

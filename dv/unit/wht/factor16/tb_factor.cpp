@@ -121,6 +121,7 @@ class Harness {
     context_ = std::make_unique<VerilatedContext>();
     top_ = std::make_unique<Voyx_wht_factor_tb>(context_.get());
     top_->clk_i = 0;
+    top_->clear_i = 0;
     top_->rst_ni = 0;
     for (int c = 0; c < 4; ++c) {
       tick();
@@ -296,6 +297,9 @@ class Harness {
     idle_since_ = cycle_;
   }
 
+  // Clear the unit after a number of cycles and drop the items in flight
+  void clear_after(int cycles) { clear_at_ = cycle_ + cycles; }
+
   // Run a batch of items, up to three placed and two in flight
   bool run(std::vector<Item>& items, int fold_percent) {
     fold_percent_ = fold_percent;
@@ -320,6 +324,16 @@ class Harness {
         continue;
       }
       drive_noise();
+      if (clear_at_ != 0 && cycle_ >= clear_at_ && waiting.empty()) {
+        top_->clear_i = 1;
+        tick();
+        top_->clear_i = 0;
+        std::printf("factor16: cleared with %zu items in flight\n", placed_.size());
+        placed_.clear();
+        clear_at_ = 0;
+        ++clears_;
+        continue;
+      }
       tick();
       if (cycle_ - idle_since_ > kHangCycles) {
         std::printf("factor16: FAIL no factor finished in %llu cycles\n",
@@ -356,6 +370,7 @@ class Harness {
   }
 
   std::mt19937_64& rng() { return rng_; }
+  int clears() const { return clears_; }
   void single(bool value) { single_ = value; }
   const int* checked() const { return checked_; }
   double mean_cycles() const { return cycles_count_ ? double(cycles_sum_) / cycles_count_ : 0; }
@@ -370,6 +385,8 @@ class Harness {
   int fold_percent_ = 0;
   bool single_ = false;
   bool observing_ = false;
+  uint64_t clear_at_ = 0;
+  int clears_ = 0;
   bool ok_ = true;
   int issues_ = 0;
   int tree_issues_ = 0;
@@ -440,6 +457,9 @@ int main(int argc, char** argv) {
       item.slot = items[0].slot;
     }
     harness.set_m(items);
+    if (b % 7 == 6) {
+      harness.clear_after(static_cast<int>(harness.rng()() % 400));
+    }
     ok = harness.run(items, (b % 2) ? 40 : 0);
     if (b % 10 == 9) {
       std::printf("factor16: %d batches done\n", b + 1);
@@ -450,6 +470,7 @@ int main(int argc, char** argv) {
   for (int k = 0; k < kKinds; ++k) {
     std::printf("factor16: checked %d %s PRBs\n", checked[k], kind_name(k));
   }
+  std::printf("factor16: %d clears in flight\n", harness.clears());
   std::printf("factor16: mean cycles from item to outcome %.0f\n", harness.mean_cycles());
   std::printf("factor16: %s (seed %llu)\n", ok ? "PASS" : "FAIL",
               static_cast<unsigned long long>(seed));
