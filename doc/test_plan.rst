@@ -56,7 +56,7 @@ Running the plan
        on the model in place of the RTL, then the 13 faults of
        ``dv/tb/selftest.txt`` planted in that stand-in, each of which the
        checks must report. It runs outside CI.
-   * - ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt``
+   * - ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt GROUPS="rx16 rx16_recovery rx16_perf"``
      - The tests of the 16-antenna build on the model stand-in, described
        under The 16-antenna build. It runs outside CI. ``make test`` runs
        the same list on the 16-antenna RTL.
@@ -1235,10 +1235,11 @@ of its tests, and ``reg_id_version`` and ``reg_reset_values`` check its
 CONFIG of 0x00000808.
 
 The tests are listed in ``dv/tb/tests_rx16.txt``. You run them on the model
-stand-in with ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt``
-and, once the 16-antenna RTL is built, on the RTL with ``make -C dv/tb test
-RX16=1 TESTS_FILE=tests_rx16.txt``. A test that needs M above 8 fails on the
-8-antenna build. ``rx16_config``, ``rx16_descriptors`` and ``cross_build``
+stand-in with ``make -C dv/tb test-model RX16=1 TESTS_FILE=tests_rx16.txt
+GROUPS="rx16 rx16_recovery rx16_perf"`` and on the RTL with ``make -C dv/tb
+test RX16=1 TESTS_FILE=tests_rx16.txt``. The group ``rx16_kill`` places its
+kills by the read timing of the RTL, so the stand-in fails it. A test that
+needs M above 8 fails on the 8-antenna build. ``rx16_config``, ``rx16_descriptors`` and ``cross_build``
 run on both builds.
 
 .. list-table::
@@ -1278,6 +1279,11 @@ run on both builds.
        and an all-zero H with zero noise, each at 16x8, 16x4, 16x2 and 16x1.
        The model must floor the noise of every zero-noise task and find every
        all-zero task singular
+   * - ``rx16_corners_edges``
+     - A zero column, two equal columns at 40 dB, noise programmed as zero
+       and a column of samples from -1 to 1, each at 16x8 and 16x2 on PRB 0
+       with S = 1 and S = 12 and on PRB 272 with S = 14 (two occasions) and
+       S = 12 (INTERP), back to back
    * - ``rx16_full_scale``
      - H and samples of -32768 and 32767 at 16x8, 16x1 and 9x4, with noise
        of 0, 2^20 and 2^32 - 1, so that the column powers and the equalizer
@@ -1303,6 +1309,19 @@ run on both builds.
        SOFT_RESET. The queued job and the jobs after the kill are
        bit-exact. STATUS is read in the first cycle after rst_ni, then
        CONFIG
+   * - ``rx16_mix_random_recovery``
+     - ``mix_random_recovery`` with about 60% of its jobs drawn with M from
+       9 to 16 and N from 1 to 8, and the others up to 8x8, IRC on about 30%
+       of those and INTERP on about 30% of all. Ten seeds give every upset
+       (read error, write error, ABORT, SOFT_RESET and rst_ni) at least once,
+       each followed by a bit-exact job
+   * - ``kill_iq_boundary_rx16_abort``, ``kill_iq_boundary_rx16_soft_reset``,
+       ``kill_iq_boundary_rx16_read_error``
+     - The sweeps of the ``kill_iq_boundary`` tests on 16x8 jobs of
+       two-beat REs, with ARREADY stalls: S = 1 with the cut PRB early and
+       where the IQ reads wait for buffer credits, and S = 2 with two
+       occasions. Each kill is followed by a bit-exact job, and the IQ read
+       bound and the reading of started items in full are checked
    * - ``rx16_iq_4k_split``
      - 16x8 jobs whose IQ items each cross a 4 KB boundary between the two
        beats of RE 0, 5 or 11, bit-exact, with some IQ burst starting at the
@@ -1315,6 +1334,14 @@ run on both builds.
        PERF_QR_BUSY and PERF_EQ_BUSY each at least 85%, measured as in
        ``perf_slot``. The stand-in has no timing of its own, so on the
        stand-in the test checks the results only and says so in its log
+   * - ``perf_slot_rx16_interp``
+     - The same slot job with INTERP, DMRS at slot symbols 2 and 11, and the
+       same limits
+   * - ``perf_slot_8x8_rx16``, ``perf_slot_interp_8x8_rx16``,
+       ``perf_slot_irc_8x8_rx16``
+     - The slot jobs of ``perf_slot``, ``perf_slot_interp`` and
+       ``perf_slot_irc`` at 8x8 on the 16-antenna build: at most 184,000
+       cycles, with the busy figures reported only
    * - ``cross_build``
      - The cross-build comparison below, run on one build
 
@@ -1343,16 +1370,101 @@ The stand-in stops the reads of a job at its first read error, as it does at
 a kill, so that a read error in the middle of a slot job keeps to the read
 bound of the per-job bus check.
 
+Floating point
+~~~~~~~~~~~~~~
+
+``make accuracy RX16=1``, ``make ranges RX16=1`` and ``make corners RX16=1``
+run the channel sets of the 16-antenna build: the MMSE set and the Doppler
+set of INTERP with M from 9 to 16, the 16-antenna corner tasks, the IRC set
+and IRC corners of up to 8 antennas, and the IRC set and IRC corners of 9 to
+16 antennas. The last two run the model's task functions, so they run while
+the descriptor rule still refuses IRC above 8 antennas. Every figure meets
+its target or is a listed known issue.
+
+The 16-antenna IRC set has 2,000 PRBs on seed 2167, ten of every sixteen at
+16 x 8, 16 x 4 or 12 x 6, with 1 to 8 interfering streams at -10 to 30 dB
+over the noise, SNR 0 to 30 dB, and R exact or estimated from 24 samples.
+Its IRC corners (seed 4067) are a zero R, an R without a positive diagonal
+entry, a rank-one R, the indefinite R of the design review in three of 16
+antennas, one negative diagonal entry, R = s2 I against the MMSE task at s2,
+and eight strong interferers. The rank-one R at 16 x 4 takes the diagonal
+rule, because the rounding residue below its floored pivots makes a later
+pivot indefinite, and its float reference takes the same rule.
+
+Each zero LLR of figure (d) is printed with the float LLR step per LSB of x,
+the model's x error and the float LLR at the model's x. A run accepts the
+count listed in ``dv/known_issues.txt`` (``accuracy``, and ``accuracy_rx16``
+with RX16=1) only when every zero lies within one LSB of x of the float x
+and has a float LLR below 1 unit at the model's x, so that the 8 fraction
+bits of x explain it.
+
+IRC above 8 antennas
+~~~~~~~~~~~~~~~~~~~~
+
+``dv/tb/tests_rx16_irc.txt`` lists the top-level IRC tests of 9 to 16
+antennas, each bit-exact against the model. They are not in ``make test``
+until the whitening unit at MaxM = 16 is built. Each test first checks that
+the model setting takes IRC above 8 antennas, and fails at once otherwise.
+The model takes it once kIrcMaxM in ``dv/model/oyx_model.h`` is 16. Before
+that, ``IRC16=1`` on the make of ``dv/tb`` expects such jobs, with a build
+folder of its own::
+
+   make -C dv/tb test-model RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Test
+     - Case
+   * - ``perf_slot_rx16_irc``
+     - 273 PRBs, 16 x 8, 256-QAM, 12 symbols, two occasions, estimated R,
+       under the acceptance profile: at most 184,000 cycles and both busy
+       figures at least 85% on the RTL, results only on the stand-in
+   * - ``rx16_irc_shapes_m9_12``, ``rx16_irc_shapes_m13_16``
+     - every N from 1 to 8 at each M, twice, rotating through every
+       modulation, one and two occasions, INTERP and exact or estimated R
+   * - ``rx16_irc_max_latency``
+     - every read at 200 cycles: a 24-PRB 16 x 8 IRC job, one-PRB jobs of
+       other shapes behind it, then the 16 x 8 job again
+   * - ``rx16_irc_mix_every_shape``
+     - every shape from 1 x 1 to 16 x 8 in random order, back to back, half
+       of them IRC and about a quarter with INTERP
+   * - ``rx16_irc_corner_*``, ``rx16_irc_record_counts``
+     - zero R, no positive diagonal entry, rank-one R, indefinite R and a
+       negative diagonal entry, each followed by an ordinary IRC job, and
+       PRBs of every kind in one job
+   * - ``rx16_irc_identity_vs_mmse``
+     - R = s2 I against the MMSE job at s2 on the same H and samples, within
+       -40 dB through the model, then both bit-exact on the block
+   * - ``rx16_irc_err_cov_{first,middle,last}_{slverr,decerr}``,
+       ``rx16_irc_err_h_{slverr,decerr}``
+     - an error on beat 0, 17 or 33 of the 34 covariance beats, or on an H
+       beat, of a 16 x 8 slot job in mid-slot, with jobs behind it and a
+       bit-exact job after
+   * - ``rx16_irc_abort_two_factors``, ``rx16_irc_soft_reset_two_factors``
+     - the kill comes once the covariance of a PRB is in while the LLRs of
+       at least one earlier PRB are not all requested, so that two factors
+       are due
+   * - ``rx16_irc_reset_mid_slot``, ``rx16_irc_mix_random_recovery``
+     - rst_ni in mid-slot, and the recovery mix with half its jobs above 8
+       antennas
+
+The stand-in starts a job only when the one ahead has ended, so the checks
+that jobs behind a read error have started apply to the RTL alone.
+
 Results
 ~~~~~~~
 
 ``make test`` runs every test of ``dv/tb/tests_rx16.txt`` on the RTL of the
 16-antenna build, followed by ``make -C dv/tb cross`` on the RTL of both
-builds. On the RTL every test passes, the cross-build comparison matches
-on 54 of 54 jobs, and ``perf_slot_rx16`` takes 161,173 cycles with the QR
-engine busy 99.0% and the equalizer busy 97.6%. On the model stand-in the
-list took 12 seconds on one core. The tests with a 16x8 slot job take 0.6 to 1.2 seconds
-each and every other test at most 0.2 seconds.
+builds. On the RTL every one of its 44 runs passes, the cross-build
+comparison matches on 54 of 54 jobs, and ``perf_slot_rx16`` takes 161,173
+cycles with the QR engine busy 99.0% and the equalizer busy 97.6%. Its runs,
+one after another on one core, took 80 seconds, against 25 seconds before
+``perf_slot_rx16_interp``, the three 8x8 slot jobs, the recovery mixes and
+the kill sweeps were added. The five slot jobs take about 3 seconds each and
+the three kill sweeps 9 to 12 seconds each, of 98 to 108 kills.
 
 .. list-table::
    :header-rows: 1
@@ -1360,15 +1472,16 @@ each and every other test at most 0.2 seconds.
 
    * - Run
      - Result
-   * - ``tests_rx16.txt`` on the 16-antenna stand-in
-     - 26 of 26 pass
+   * - ``tests_rx16.txt`` on the 16-antenna stand-in, groups ``rx16``,
+       ``rx16_recovery`` and ``rx16_perf``
+     - 41 of 41 pass
    * - The 23 tests of that list with 12 other seeds each
      - 276 of 276 pass
    * - ``make -C dv/tb cross-model``
      - 54 of 54 jobs match, FAIL_ADDR compared on 5
    * - ``tests_rx16.txt`` on the 8-antenna stand-in
      - ``rx16_config``, ``rx16_descriptors`` and ``cross_build`` pass, and
-       the other 23 stop at once because they need the 16-antenna build
+       the other 38 stop at once because they need the 16-antenna build
    * - ``rx16_config``, ``rx16_descriptors`` and ``cross_build`` on the
        8-antenna RTL
      - pass
@@ -1376,6 +1489,11 @@ each and every other test at most 0.2 seconds.
      - 180 of 180 pass
    * - ``make -C dv/tb selftest`` on the 8-antenna stand-in
      - 55 of 55 pass, 13 of 13 faults caught
+   * - ``tests_rx16_irc.txt`` on the 16-antenna stand-in with ``IRC16=1``
+     - 28 of 28 pass
+   * - ``tests_rx16_irc.txt`` on the 16-antenna stand-in with kIrcMaxM set
+       to 16
+     - 28 of 28 pass, and the group ``rx16`` of ``tests_rx16.txt`` 14 of 14
 
 Reduced layout sizes
 --------------------
