@@ -17,11 +17,11 @@ TOP_TESTS := dv/tb/tests.txt
 
 # Unit testbenches run again with a setting: the QR unit at two lanes, a
 # reduced layout size of syn/config.mk, the QR unit, the DMA and the
-# whitening unit on the 16-antenna build, and the DMA of that build with IRC
-# past 8 antennas. Then a short list of jobs with N up
+# whitening unit on the 16-antenna build, and the DMA and the whitening unit of
+# that build with IRC past 8 antennas. Then a short list of jobs with N up
 # to 2 on a top level built with all three reduced settings, whose watchdogs
 # are doubled because its jobs take up to twice the cycles
-REDUCED_UNITS := qrd:LANES=2 qrd:RX16=1 dma:RX16=1 dma:IRC16=1 wht:RX16=1
+REDUCED_UNITS := qrd:LANES=2 qrd:RX16=1 dma:RX16=1 dma:IRC16=1 wht:RX16=1 wht:IRC16=1
 REDUCED_TESTS := dv/tb/tests_reduced.txt
 REDUCED_PARAMS := QrdLanes=2 EqLayersPerCycle=1 DemapLayers=1
 REDUCED_ARGS := +cycle_scale=2
@@ -50,6 +50,10 @@ lint:
 	verilator --lint-only -Wall +define+OYX_RX16 $(LINT_WAIVERS) -f $(SIM_F) --top-module $(TOP)
 	slang -q -Werror -DOYX_RX16 -f $(SIM_F) --top $(TOP)
 	slang -q -Werror -DOYX_RX16 -DSYNTHESIS -f $(SIM_F) --top $(TOP)
+	@echo "lint: verilator -Wall and slang on the 16-antenna build with IRC past 8 antennas (OYX_IRC16)"
+	verilator --lint-only -Wall +define+OYX_RX16 +define+OYX_IRC16 $(LINT_WAIVERS) -f $(SIM_F) --top-module $(TOP)
+	slang -q -Werror -DOYX_RX16 -DOYX_IRC16 -f $(SIM_F) --top $(TOP)
+	slang -q -Werror -DOYX_RX16 -DOYX_IRC16 -DSYNTHESIS -f $(SIM_F) --top $(TOP)
 	@$(MAKE) --no-print-directory format
 	@echo "lint: PASS"
 

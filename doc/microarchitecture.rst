@@ -1102,9 +1102,10 @@ Whitening at MaxM = 16
 
 The 16-antenna build (MaxM = 16) keeps the unit's ports, its arithmetic and
 the order of its outputs, and replaces the issue schemes, lane width,
-staging and slot counts below. This part is specified ahead of its RTL. The
-RTL described above is the MaxM = 8 unit, and that build keeps its schemes,
-lanes, staging, slots, results and area exactly. The interface
+staging and slot counts below. Its RTL is elaborated only when OYX_IRC16 is
+defined (section The 16-antenna build). The RTL described above is the
+MaxM = 8 unit, and that build keeps its schemes, lanes, staging, slots,
+results and area exactly. The interface
 specification rejects IRC jobs with M above 8 until the README lists this
 part as built.
 
@@ -1960,6 +1961,54 @@ mid-traffic, and checks that a 16 x 8 task takes 72 issues. make synth with SYNT
 VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives 65,822 standard cells
 (7,878 um2) and the ten fakeregfile_128x64 of the ring, with 564 ps of setup
 slack at the slow corner before placement.
+
+oyx_wht_pkg takes the 16-lane schemes when IrcMaxM is above 8, so they are
+elaborated only with OYX_IRC16. oyx_wht then instantiates oyx_wht_stage_pair
+and oyx_wht_factor_pair in place of oyx_wht_stage and oyx_wht_factor, and
+oyx_wht_fold and oyx_wht_mac switch to their 16-lane branches. The details
+that the subsection Whitening at MaxM = 16 leaves open are:
+
+- A tree issue sums the products of that issue alone, whatever its first
+  and last flags, and leaves the lane accumulators of its client unchanged.
+  Its sums arrive on tree_valid_o with the client, and no per-lane response
+  is raised for it.
+- The array reads the W store only for an issue whose coefficients come
+  from a W word, so an immediate issue never reads a word that the factor
+  is writing.
+- A folded row takes the set of column sums that the row before the
+  previous one used, once the rounding of that row has started. The row
+  shift is taken when the rounding of a set starts, because a short row of
+  the other set can land its sums while a long row still rounds.
+
+make -C dv/unit/wht test IRC16=1 runs the unit testbench on this build with
+IRC jobs of M up to 16 against the model, through kills, slow RSQRT grants
+and aug credits and a clear in mid-traffic. A phase of twelve two-occasion
+16 x 8 IRC PRBs, whose covariances factor by Cholesky, counts the MAC grants
+of each client and fails unless they match the table of the subsection
+Whitening at MaxM = 16. On seeds 1 to 4 it measures:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Client
+     - Issues
+     - Per PRB (16 rows, 2 tasks)
+   * - fold
+     - 9 per row
+     - 144
+   * - factor
+     - 200 per PRB
+     - 200
+   * - whitening
+     - 72 per task
+     - 144
+   * - total
+     -
+     - 488
+
+The same phase on the 4-lane unit (make -C dv/unit/wht test) reports 12 fold
+issues per row, 171 factor issues per PRB and 72 whitening issues per task
+at 8 x 8, 507 per PRB.
 
 DMA and the IQ buffer size
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

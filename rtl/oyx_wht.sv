@@ -58,9 +58,9 @@ module oyx_wht
   logic      [      MacClients-1:0]                      mac_req_ready;
   logic                                                  mac_rsp_valid;
   mac_rsp_t  [      MacClients-1:0]                      mac_rsp;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // The 4-lane clients take no tree issues
   logic                                                  tree_valid;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The whitening takes no tree sums, and the 4-lane clients none at all
   tree_rsp_t [      MacClients-1:0]                      tree_rsp;
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -103,71 +103,142 @@ module oyx_wht
   logic      [$clog2(2*MaxN+1)-1:0]                      fold_level;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  oyx_wht_stage u_stage (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .clear_i         (clear_i),
-      .shape_i         (shape_i),
-      .dma_beat_valid_i(dma_beat_valid_i),
-      .dma_beat_i      (dma_beat_i),
-      .dma_credit_o    (dma_credit_o),
-      .aug_beat_valid_o(aug_beat_valid_o),
-      .aug_beat_o      (aug_beat_o),
-      .aug_credit_i    (aug_credit_i),
-      .cov_valid_o     (cov_valid),
-      .cov_ptr_o       (cov_ptr),
-      .cov_take_i      (cov_take),
-      .cov_done_i      (cov_done),
-      .fread_valid_i   (fread_valid),
-      .fread_ptr_i     (fread_ptr),
-      .fread_data_o    (fread_data),
-      .wfactor_i       (wfactor_q),
-      .kt_valid_o      (kt_valid),
-      .kt_slot_o       (kt_slot),
-      .kt_occ_o        (kt_occ),
-      .kt_o            (kt),
-      .mac_req_valid_o (mac_req_valid[ClientWhiten]),
-      .mac_req_o       (mac_req[ClientWhiten]),
-      .mac_req_ready_i (mac_req_ready[ClientWhiten]),
-      .mac_rsp_valid_i (mac_rsp_valid),
-      .mac_rsp_i       (mac_rsp[ClientWhiten]),
-      .idle_o          (stage_idle)
-  );
+  // Staging and factor of the 16-lane unit, or of the 4-lane unit
+  if (WideUnit) begin : gen_pairs
+    oyx_wht_stage_pair u_stage (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .clear_i         (clear_i),
+        .shape_i         (shape_i),
+        .dma_beat_valid_i(dma_beat_valid_i),
+        .dma_beat_i      (dma_beat_i),
+        .dma_credit_o    (dma_credit_o),
+        .aug_beat_valid_o(aug_beat_valid_o),
+        .aug_beat_o      (aug_beat_o),
+        .aug_credit_i    (aug_credit_i),
+        .cov_valid_o     (cov_valid),
+        .cov_ptr_o       (cov_ptr),
+        .cov_take_i      (cov_take),
+        .cov_done_i      (cov_done),
+        .fread_valid_i   (fread_valid),
+        .fread_ptr_i     (fread_ptr),
+        .fread_data_o    (fread_data),
+        .wfactor_i       (wfactor_q),
+        .kt_valid_o      (kt_valid),
+        .kt_slot_o       (kt_slot),
+        .kt_occ_o        (kt_occ),
+        .kt_o            (kt),
+        .mac_req_valid_o (mac_req_valid[ClientWhiten]),
+        .mac_req_o       (mac_req[ClientWhiten]),
+        .mac_req_ready_i (mac_req_ready[ClientWhiten]),
+        .mac_rsp_valid_i (mac_rsp_valid),
+        .mac_rsp_i       (mac_rsp[ClientWhiten]),
+        .idle_o          (stage_idle)
+    );
 
-  oyx_wht_factor u_factor (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .clear_i        (clear_i),
-      .shape_i        (shape_i),
-      .cov_valid_i    (cov_valid),
-      .cov_ptr_i      (cov_ptr),
-      .cov_take_o     (cov_take),
-      .cov_done_o     (cov_done),
-      .fread_valid_o  (fread_valid),
-      .fread_ptr_o    (fread_ptr),
-      .fread_data_i   (fread_data),
-      .rsq_req_valid_o(rsq_req_valid_o),
-      .rsq_req_o      (rsq_req_o),
-      .rsq_req_ready_i(rsq_req_ready_i),
-      .rsq_rsp_valid_i(rsq_rsp_valid_i),
-      .rsq_rsp_i      (rsq_rsp_i),
-      .mac_req_valid_o(mac_req_valid[ClientFactor]),
-      .mac_req_o      (mac_req[ClientFactor]),
-      .mac_req_ready_i(mac_req_ready[ClientFactor]),
-      .mac_rsp_valid_i(mac_rsp_valid),
-      .mac_rsp_i      (mac_rsp[ClientFactor]),
-      .w_we_o         (w_we),
-      .w_wmask_o      (w_wmask),
-      .w_waddr_o      (w_waddr),
-      .w_wdata_o      (w_wdata),
-      .done_valid_o   (done_valid),
-      .done_slot_o    (done_slot),
-      .done_factor_o  (done_factor),
-      .done_m_o       (done_m),
-      .stat_valid_o   (stat_valid_o),
-      .stat_o         (stat_o),
-      .idle_o         (factor_idle)
-  );
+    oyx_wht_factor_pair u_factor (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear_i),
+        .shape_i        (shape_i),
+        .cov_valid_i    (cov_valid),
+        .cov_ptr_i      (cov_ptr),
+        .cov_take_o     (cov_take),
+        .cov_done_o     (cov_done),
+        .fread_valid_o  (fread_valid),
+        .fread_ptr_o    (fread_ptr),
+        .fread_data_i   (fread_data),
+        .rsq_req_valid_o(rsq_req_valid_o),
+        .rsq_req_o      (rsq_req_o),
+        .rsq_req_ready_i(rsq_req_ready_i),
+        .rsq_rsp_valid_i(rsq_rsp_valid_i),
+        .rsq_rsp_i      (rsq_rsp_i),
+        .mac_req_valid_o(mac_req_valid[ClientFactor]),
+        .mac_req_o      (mac_req[ClientFactor]),
+        .mac_req_ready_i(mac_req_ready[ClientFactor]),
+        .mac_rsp_valid_i(mac_rsp_valid),
+        .mac_rsp_i      (mac_rsp[ClientFactor]),
+        .tree_valid_i   (tree_valid),
+        .tree_rsp_i     (tree_rsp[ClientFactor]),
+        .w_we_o         (w_we),
+        .w_wmask_o      (w_wmask),
+        .w_waddr_o      (w_waddr),
+        .w_wdata_o      (w_wdata),
+        .done_valid_o   (done_valid),
+        .done_slot_o    (done_slot),
+        .done_factor_o  (done_factor),
+        .done_m_o       (done_m),
+        .stat_valid_o   (stat_valid_o),
+        .stat_o         (stat_o),
+        .idle_o         (factor_idle)
+    );
+  end else begin : gen_groups
+    oyx_wht_stage u_stage (
+        .clk_i           (clk_i),
+        .rst_ni          (rst_ni),
+        .clear_i         (clear_i),
+        .shape_i         (shape_i),
+        .dma_beat_valid_i(dma_beat_valid_i),
+        .dma_beat_i      (dma_beat_i),
+        .dma_credit_o    (dma_credit_o),
+        .aug_beat_valid_o(aug_beat_valid_o),
+        .aug_beat_o      (aug_beat_o),
+        .aug_credit_i    (aug_credit_i),
+        .cov_valid_o     (cov_valid),
+        .cov_ptr_o       (cov_ptr),
+        .cov_take_i      (cov_take),
+        .cov_done_i      (cov_done),
+        .fread_valid_i   (fread_valid),
+        .fread_ptr_i     (fread_ptr),
+        .fread_data_o    (fread_data),
+        .wfactor_i       (wfactor_q),
+        .kt_valid_o      (kt_valid),
+        .kt_slot_o       (kt_slot),
+        .kt_occ_o        (kt_occ),
+        .kt_o            (kt),
+        .mac_req_valid_o (mac_req_valid[ClientWhiten]),
+        .mac_req_o       (mac_req[ClientWhiten]),
+        .mac_req_ready_i (mac_req_ready[ClientWhiten]),
+        .mac_rsp_valid_i (mac_rsp_valid),
+        .mac_rsp_i       (mac_rsp[ClientWhiten]),
+        .idle_o          (stage_idle)
+    );
+
+    oyx_wht_factor u_factor (
+        .clk_i          (clk_i),
+        .rst_ni         (rst_ni),
+        .clear_i        (clear_i),
+        .shape_i        (shape_i),
+        .cov_valid_i    (cov_valid),
+        .cov_ptr_i      (cov_ptr),
+        .cov_take_o     (cov_take),
+        .cov_done_o     (cov_done),
+        .fread_valid_o  (fread_valid),
+        .fread_ptr_o    (fread_ptr),
+        .fread_data_i   (fread_data),
+        .rsq_req_valid_o(rsq_req_valid_o),
+        .rsq_req_o      (rsq_req_o),
+        .rsq_req_ready_i(rsq_req_ready_i),
+        .rsq_rsp_valid_i(rsq_rsp_valid_i),
+        .rsq_rsp_i      (rsq_rsp_i),
+        .mac_req_valid_o(mac_req_valid[ClientFactor]),
+        .mac_req_o      (mac_req[ClientFactor]),
+        .mac_req_ready_i(mac_req_ready[ClientFactor]),
+        .mac_rsp_valid_i(mac_rsp_valid),
+        .mac_rsp_i      (mac_rsp[ClientFactor]),
+        .w_we_o         (w_we),
+        .w_wmask_o      (w_wmask),
+        .w_waddr_o      (w_waddr),
+        .w_wdata_o      (w_wdata),
+        .done_valid_o   (done_valid),
+        .done_slot_o    (done_slot),
+        .done_factor_o  (done_factor),
+        .done_m_o       (done_m),
+        .stat_valid_o   (stat_valid_o),
+        .stat_o         (stat_o),
+        .idle_o         (factor_idle)
+    );
+  end
 
   oyx_wht_fold u_fold (
       .clk_i             (clk_i),
@@ -261,7 +332,7 @@ module oyx_wht
 
   assign w_read_valid = (mac_req_valid[ClientFold] && mac_req_ready[ClientFold]) ||
       (mac_req_valid[ClientWhiten] && mac_req_ready[ClientWhiten]);
-  assign w_read_slot = w_raddr[WAddrW-1-:WSlotW];
+  assign w_read_slot = WideUnit ? wword_slot(w_raddr) : w_raddr[WAddrW-1-:WSlotW];
 
   `OYX_ASSERT_NEVER(SlotFreedWhileFree, wslot_free_valid_o && !wready_q[wslot_free_o])
   `OYX_ASSERT_NEVER(SlotFactoredWhileHeld, done_valid && wready_q[done_slot])
@@ -270,5 +341,20 @@ module oyx_wht
   `OYX_ASSERT(SlotReadAfterFactor, w_read_valid |-> wready_q[w_read_slot])
   `OYX_ASSERT(ShiftForFactoredSlot, kt_valid |-> wready_q[kt_slot])
   `OYX_ASSERT(StatWithFactor, stat_valid_o |-> done_valid)
+
+  // W store and tree checks of the 16-lane unit
+  if (WideUnit) begin : gen_wide_checks
+    wslot_t w_write_slot;
+
+    assign w_write_slot = wword_slot(w_waddr);
+
+    `OYX_ASSERT_NEVER(WriteToFactoredSlot, w_we && wready_q[w_write_slot])
+    `OYX_ASSERT_NEVER(WriteWithoutLanes, w_we && (w_wmask == '0))
+    `OYX_ASSERT_NEVER(ReadOfWordInWrite, w_re && w_we && (w_raddr == w_waddr))
+    `OYX_ASSERT_NEVER(WordPastStore,
+                      (w_we && (32'(w_waddr) >= WDepth)) || (w_re && (32'(w_raddr) >= WDepth)))
+    `OYX_ASSERT_NEVER(TreeSumsForWhitening,
+                      tree_valid && (tree_rsp[ClientFold].client == 2'(ClientWhiten)))
+  end
 
 endmodule

@@ -64,7 +64,8 @@ module oyx_wht_mac
   end
 
   assign req_ready_o = grant;
-  assign w_re_o = |grant;
+  // The 16-lane unit reads the W store only for an issue that takes a W word
+  assign w_re_o = |grant && (!WideUnit || (req_i[grant_client].coef_src != COEF_IMM));
   assign w_raddr_o = req_i[grant_client].waddr;
 
   // Register the issue while the W store is read

@@ -140,6 +140,18 @@ package oyx_wht_pkg;
     return WAddrW'(WAddrW'(slot) * WAddrW'(WWordsPerSlot)) + WAddrW'(word);
   endfunction
 
+  // Slot of a W store address, for the checks
+  function automatic wslot_t wword_slot(logic [WAddrW-1:0] addr);
+    wslot_t slot;
+    slot = '0;
+    for (int s = 1; s < NumWSlots; s++) begin
+      if (32'(addr) >= s * WWordsPerSlot) begin
+        slot = wslot_t'(s);
+      end
+    end
+    return slot;
+  endfunction
+
   // Split a 24-bit part into the halves that the 16-bit sample side takes
   function automatic logic signed [15:0] half_lo(logic [HalfShift-1:0] value);
     return 16'({4'd0, value});

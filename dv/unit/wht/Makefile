@@ -10,16 +10,28 @@ JOBS ?= 2
 SEEDS ?= 1 2 3 4
 
 # RX16=1 builds the 16-antenna unit, whose MMSE items and filter rows are 16
-# antennas wide and whose IRC shapes stay at 8 antennas
+# antennas wide and whose IRC shapes stay at 8 antennas. IRC16=1 builds the
+# 16-antenna unit with IRC up to 16 antennas, which takes the 16-lane array.
 RX16 ?= 0
-ifeq ($(RX16),1)
+IRC16 ?= 0
+ifeq ($(filter 0 1,$(IRC16)),)
+$(error IRC16 must be 0 or 1)
+endif
+ifeq ($(IRC16),1)
+BUILD_DIR ?= $(ROOT)/build/unit/wht_rx16_irc16
+BUILD_FLAGS := +define+OYX_RX16 +define+OYX_IRC16
+MAX_M := 16
+IRC_MAX_M := 16
+else ifeq ($(RX16),1)
 BUILD_DIR ?= $(ROOT)/build/unit/wht_rx16
 BUILD_FLAGS := +define+OYX_RX16
 MAX_M := 16
+IRC_MAX_M := 8
 else ifeq ($(RX16),0)
 BUILD_DIR ?= $(ROOT)/build/unit/wht
 BUILD_FLAGS :=
 MAX_M := 8
+IRC_MAX_M := 8
 else
 $(error RX16 must be 0 or 1)
 endif
@@ -46,7 +58,7 @@ SIM := $(BUILD_DIR)/obj/Voyx_wht_tb
 test: run
 
 run: $(SIM)
-	@echo "wht: running seeds $(SEEDS) from random initial state, largest M $(MAX_M)"
+	@echo "wht: running seeds $(SEEDS) from random initial state, largest M $(MAX_M), IRC $(IRC_MAX_M)"
 	@if $(SIM) +verilator+rand+reset+2 +verilator+seed+13 $(addprefix --seed=,$(SEEDS)); then \
 	  echo "wht: PASS"; \
 	else \
@@ -56,11 +68,11 @@ run: $(SIM)
 build: $(SIM)
 
 $(SIM): $(SOURCES) $(CXX_SOURCES) $(wildcard $(MODEL)/*.h) Makefile
-	@echo "wht: building with Verilator in $(BUILD_DIR), largest M $(MAX_M)"
+	@echo "wht: building with Verilator in $(BUILD_DIR), largest M $(MAX_M), IRC $(IRC_MAX_M)"
 	@mkdir -p $(BUILD_DIR)
 	verilator --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style -I$(RTL) --top-module oyx_wht_tb $(BUILD_FLAGS) \
-	  -Mdir $(BUILD_DIR)/obj -CFLAGS "-O2 -std=c++17 -I$(MODEL) -DOYX_TB_MAX_M=$(MAX_M)" \
+	  -Mdir $(BUILD_DIR)/obj -CFLAGS "-O2 -std=c++17 -I$(MODEL) -DOYX_TB_MAX_M=$(MAX_M) -DOYX_TB_IRC_MAX_M=$(IRC_MAX_M)" \
 	  $(SOURCES) $(CXX_SOURCES) > $(BUILD_DIR)/build.log 2>&1 || { tail -40 $(BUILD_DIR)/build.log; exit 1; }
 
 clean:

@@ -87,7 +87,9 @@ module oyx_wht_tb
     output logic [    SlotW-1:0]           stat_slot_o,
     output logic                           stat_floored_o,
     output logic                           stat_diag_o,
-    output logic                           idle_o
+    output logic                           idle_o,
+    // MAC grants of the fold, factor and whitening
+    output logic [          2:0]           mac_grant_o
 );
 
   job_shape_t [NumSlots-1:0] shape;
@@ -180,6 +182,8 @@ module oyx_wht_tb
   assign stat_slot_o     = stat.slot;
   assign stat_floored_o  = stat.floored;
   assign stat_diag_o     = stat.diag;
+
+  assign mac_grant_o = u_wht.mac_req_valid & u_wht.mac_req_ready;
 
   oyx_wht u_wht (
       .clk_i             (clk_i),

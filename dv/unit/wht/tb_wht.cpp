@@ -22,21 +22,29 @@
 #define OYX_TB_MAX_M 8
 #endif
 
+#ifndef OYX_TB_IRC_MAX_M
+#define OYX_TB_IRC_MAX_M 8
+#endif
+
 namespace {
 
 // Build sizes: MMSE shapes up to kMaxM, IRC shapes up to kIrcMaxM
 constexpr int kMaxM = OYX_TB_MAX_M;
-constexpr int kIrcMaxM = 8;
+constexpr int kIrcMaxM = OYX_TB_IRC_MAX_M;
 constexpr int kMaxN = 8;
 constexpr int kDimW = kMaxM > 8 ? 5 : 4;
 constexpr int kNumSlots = 4;
-constexpr int kWSlots = 8;
-constexpr int kStageBeats = 36;
+constexpr int kWSlots = kIrcMaxM > 8 ? 6 : 8;
+constexpr int kStageBeats = kIrcMaxM > 8 ? 164 : 36;
 constexpr int kAugBeats = 4 * (kMaxM * kMaxN / 8 + 1);
 constexpr int kAugReturnMax = 2;
 constexpr int kRsqLatency = 14;
 constexpr int kClientWht = 3;
 constexpr uint64_t kHangCycles = 200000;
+
+// MAC array clients in grant order
+constexpr int kClients = 3;
+const char* const kClientNames[kClients] = {"fold", "factor", "whitening"};
 
 using Words = std::array<uint32_t, 8>;
 
@@ -137,6 +145,7 @@ class Bench {
       phase("MMSE pass-through at 16 x 8", 24, 0.0, 0.0, 0.3, 0.5);
       fixed_m_ = 0;
     }
+    issue_phase();
     phase("IRC shapes", 40, 1.0, 0.0, 0.3, 0.5);
     phase("random mix with kills", 60, 0.6, 0.15, 0.5, 0.3);
     phase("slow RSQRT grants and aug credits", 24, 0.8, 0.05, 0.05, 0.05);
@@ -171,6 +180,12 @@ class Bench {
   // Shape of every job of a phase, when set
   int fixed_m_ = 0;
   int fixed_n_ = 0;
+  bool fixed_two_occ_ = false;
+  bool interference_only_ = false;
+
+  // MAC grants of each client, and the PRBs factored by Cholesky
+  uint64_t grants_[kClients] = {};
+  int cholesky_prbs_ = 0;
 
   // Jobs and W slots
   Job jobs_[kNumSlots];
@@ -533,7 +548,7 @@ class Bench {
       job.m = uniform(1, kMaxM);
       job.n = uniform(1, std::min(job.m, kMaxN));
       job.qm = 2 * uniform(1, 4);
-      job.two_occ = chance(0.5);
+      job.two_occ = fixed_two_occ_ || chance(0.5);
       job.irc = chance(irc_share_);
 
       // Draw an IRC shape again past kIrcMaxM, which only the 16-antenna build reaches
@@ -592,7 +607,13 @@ class Bench {
       oyx::FactorOut factor{};
       oyx::Mat cov;
       if (job.irc) {
-        cov = random_cov(m, random_kind());
+        cov = random_cov(m, interference_only_ ? CovKind::kInterference : random_kind());
+
+        // Draw again until the covariance factors by Cholesky, when the phase asks for it
+        for (int tries = 0; interference_only_ && tries < 50 && oyx::wht_factor(m, cov).mode != oyx::kWhtCholesky;
+             ++tries) {
+          cov = random_cov(m, CovKind::kInterference);
+        }
         const oyx::Mat& r = cov;
         send(cov_beats(slot, r, m, w_valid, w_idx, killed));
         if (!killed) {
@@ -601,6 +622,7 @@ class Bench {
           job.nonzero += factor.mode != oyx::kWhtZero ? 1 : 0;
           job.floored += (factor.mode == oyx::kWhtCholesky && factor.floored) ? 1 : 0;
           job.diag += factor.mode == oyx::kWhtDiagonal ? 1 : 0;
+          cholesky_prbs_ += factor.mode == oyx::kWhtCholesky ? 1 : 0;
         }
       }
       const uint32_t s2 = chance(0.1) ? 0u : static_cast<uint32_t>(std::pow(10.0, real(0.0, 9.0)));
@@ -1017,6 +1039,9 @@ class Bench {
     drive();
     top_->eval();
     sample();
+    for (int c = 0; c < kClients; ++c) {
+      grants_[c] += (top_->mac_grant_o >> c) & 1u;
+    }
     aug_returned_ += aug_pending_;
     top_->clk_i = 1;
     top_->eval();
@@ -1112,6 +1137,65 @@ class Bench {
     std::printf("wht: %s %s at cycle %llu, %llu beats, %llu rows\n", name, failed_ ? "FAILED" : "done",
                 static_cast<unsigned long long>(cycle_), static_cast<unsigned long long>(beats_checked_),
                 static_cast<unsigned long long>(rows_checked_));
+  }
+
+  // Issues of each client per row, task and PRB, from two-occasion IRC jobs of the
+  // largest shape whose covariances factor by Cholesky. The 16-lane unit must take the
+  // counts of its specification at 16 x 8.
+  void issue_phase() {
+    const int m = kIrcMaxM;
+    const int n = kMaxN;
+    const int prbs = 12;
+    uint64_t before[kClients];
+    for (int c = 0; c < kClients; ++c) {
+      before[c] = grants_[c];
+    }
+    const uint64_t rows_before = rows_checked_;
+    const int cholesky_before = cholesky_prbs_;
+    fixed_m_ = m;
+    fixed_n_ = n;
+    fixed_two_occ_ = true;
+    interference_only_ = true;
+    char name[80];
+    std::snprintf(name, sizeof name, "IRC issue counts at %d x %d", m, n);
+    phase(name, prbs, 1.0, 0.0, 0.5, 0.5);
+    fixed_m_ = 0;
+    fixed_n_ = 0;
+    fixed_two_occ_ = false;
+    interference_only_ = false;
+    if (failed_) {
+      return;
+    }
+
+    // Every PRB of the phase is factored by Cholesky, because its covariance is an
+    // identity plus interference
+    if (cholesky_prbs_ - cholesky_before != prbs) {
+      fail("issue phase: " + std::to_string(cholesky_prbs_ - cholesky_before) + " PRBs factored by Cholesky, expected " +
+           std::to_string(prbs));
+      return;
+    }
+    const uint64_t rows = rows_checked_ - rows_before;
+    const double per[kClients] = {
+        static_cast<double>(grants_[0] - before[0]) / static_cast<double>(rows),
+        static_cast<double>(grants_[1] - before[1]) / prbs,
+        static_cast<double>(grants_[2] - before[2]) / (2.0 * prbs),
+    };
+    std::printf("wht: issues at %d x %d: %s %.2f per row, %s %.2f per PRB, %s %.2f per task\n", m, n,
+                kClientNames[0], per[0], kClientNames[1], per[1], kClientNames[2], per[2]);
+    std::printf("wht: issues per PRB at %d x %d: %s %.1f (%d rows), %s %.1f, %s %.1f (2 tasks), total %.1f\n", m,
+                n, kClientNames[0], per[0] * 2 * n, 2 * n, kClientNames[1], per[1], kClientNames[2], per[2] * 2,
+                per[0] * 2 * n + per[1] + per[2] * 2);
+    if (kIrcMaxM == 16) {
+      const double want[kClients] = {9.0, 200.0, 72.0};
+      for (int c = 0; c < kClients; ++c) {
+        if (per[c] != want[c]) {
+          char buf[120];
+          std::snprintf(buf, sizeof buf, "%s takes %.2f issues, the specification %.0f", kClientNames[c], per[c],
+                        want[c]);
+          fail(buf);
+        }
+      }
+    }
   }
 
   // Clear in mid-traffic, then a first access in the next cycle

@@ -176,8 +176,11 @@ build has not been synthesized or laid out as a whole.
   meets its target or is a listed known issue.
 - The top-level IRC tests of 9 to 16 antennas (dv/tb/tests_rx16_irc.txt) are
   not in make test. They pass on the model stand-in
-  (`make -C dv/tb test-model RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt`)
-  and cannot pass on the RTL until the whitening unit at MaxM = 16 is built.
+  (`make -C dv/tb test-model RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt`).
+  The whitening unit at MaxM = 16 is elaborated only with OYX_IRC16 defined,
+  where it passes its unit testbench (`make -C dv/unit/wht test IRC16=1`)
+  with IRC jobs of up to 16 antennas and the issue counts of its
+  specification. Until the top-level tests pass on it, IrcMaxM stays 8.
 - make corners RX16=1 misses the MSE bound on one IRC corner
   (negative_diagonal_16x8). A 16 x 8 PRB whose covariance has one negative
   diagonal entry is whitened by its diagonal with that entry raised to the
