@@ -549,7 +549,7 @@ module oyx_wht_fold
       end
     end
 
-    assign rows_in_flight = hdr_valid || (tag_q != '0);
+    assign rows_in_flight = hdr_valid || (tag_q != '0) || shift_valid_q;
     assign rows_idle = !live_valid && !rows_in_flight && !round_valid_q && !wr_valid_q;
     assign row_write = wr_valid_q;
     assign level_unused = ^hdr_level;
