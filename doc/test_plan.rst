@@ -1216,6 +1216,16 @@ is compared with the model's whitening of random W, and a 16 x 8 task must
 take 72 issues. One phase clears the unit in mid-traffic and the next checks
 the tasks that follow.
 
+The unit testbench in ``dv/unit/wht`` runs the whole of oyx_wht. ``make test``
+runs it on the 8-antenna build, with ``RX16=1`` and with ``IRC16=1``, where
+``OYX_RX16`` and ``OYX_IRC16`` are defined and IRC jobs take M up to 16. Every
+beat to aug, noise word, folded row, W slot release, bank done and factor
+outcome is compared with the model. A phase of twelve two-occasion IRC PRBs
+of the largest IRC shape with N = 8, whose covariances factor by Cholesky,
+counts the MAC grants of each client and prints the issues per row, task and
+PRB. On the 16-lane unit it fails unless the fold takes 9 issues per row, the
+whitening 72 per task and the factor 200 per PRB.
+
 The 16-antenna build
 --------------------
 

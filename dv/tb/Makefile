@@ -69,6 +69,9 @@ VFLAGS := --cc --exe --build -j $(JOBS) --top-module oyx_top -f rtl/oyx_sim.f \
 ifeq ($(RX16),1)
 VFLAGS += +define+OYX_RX16
 endif
+ifeq ($(IRC16),1)
+VFLAGS += +define+OYX_IRC16
+endif
 ifeq ($(TRACE),1)
 VFLAGS += --trace-fst
 endif

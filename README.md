@@ -108,6 +108,8 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,681 cycles, QR engine 99.1%, equalizer 97.9% | test (tb_rx16/perf_slot_8x8_rx16) |
 | 16-antenna build: INTERP slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,548 cycles, QR engine 99.2%, equalizer 97.9% | test (tb_rx16/perf_slot_interp_8x8_rx16) |
 | 16-antenna build: IRC slot job at 8 x 8 | at most 184,000 cycles, busy reported | 161,346 cycles, QR engine 93.7%, equalizer 97.5% | test (tb_rx16/perf_slot_irc_8x8_rx16) |
+| 16-antenna build with OYX_IRC16: IRC slot job at 16 x 8 | at most 184,000 cycles | 161,718 cycles, QR engine 98.7%, equalizer 97.2% | `make -C dv/tb test RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt` (perf_slot_rx16_irc) |
+| 16-antenna build with OYX_IRC16: MAC issues per 16 x 8 PRB (fold per row, whitening per task, factor) | 9, 72 and 200, 488 per PRB | 9, 72 and 200, 488 per PRB | test (unit/wht.IRC16=1) |
 | 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 314 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
 | 16-antenna build: QR pair at 16 x 8 | at most 640 cycles | 496 cycles | test (unit/qrd.RX16=1) |
 | 16-antenna build: symbol error, 2,000 channels of 9 to 16 antennas | at most -40 dB | -55.9 dB | accuracy RX16=1 |
@@ -175,12 +177,13 @@ build has not been synthesized or laid out as a whole.
   functions) and the IRC sets of up to 8 antennas. Every figure of the three
   meets its target or is a listed known issue.
 - The top-level IRC tests of 9 to 16 antennas (dv/tb/tests_rx16_irc.txt) are
-  not in make test. They pass on the model stand-in
-  (`make -C dv/tb test-model RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt`).
-  The whitening unit at MaxM = 16 is elaborated only with OYX_IRC16 defined,
-  where it passes its unit testbench (`make -C dv/unit/wht test IRC16=1`)
-  with IRC jobs of up to 16 antennas and the issue counts of its
-  specification. Until the top-level tests pass on it, IrcMaxM stays 8.
+  not in make test. The whitening unit at MaxM = 16 is elaborated only with
+  OYX_IRC16 defined. On that build all 28 tests pass on the RTL
+  (`make -C dv/tb test RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt`), and
+  the unit testbench (`make -C dv/unit/wht test IRC16=1`, part of make test)
+  passes with IRC jobs of up to 16 antennas and the issue counts of the
+  unit's specification. IrcMaxM stays 8 on the 16-antenna build until the
+  list joins make test.
 - make corners RX16=1 misses the MSE bound on one IRC corner
   (negative_diagonal_16x8). A 16 x 8 PRB whose covariance has one negative
   diagonal entry is whitened by its diagonal with that entry raised to the
