@@ -34,7 +34,6 @@ module oyx_wht_factor_operands
 
   localparam int unsigned IdxW = IrcDimW - 1;
   localparam int unsigned LEntries = IrcMaxM * (IrcMaxM - 1) / 2;
-  localparam int unsigned EntryW = $clog2(LEntries);
 
   function automatic coef_t conj_coef(wx_t value);
     coef_t result;
@@ -63,19 +62,27 @@ module oyx_wht_factor_operands
     end
   end
 
-  function automatic wx_t l_read(logic [IdxW-1:0] row, logic [IdxW-1:0] k);
-    if (k >= row) begin
-      return '0;
+  // Rows of the store, zero past the diagonal
+  function automatic wx_t [IrcMaxM-1:0] row_read(wx_t [LEntries-1:0] store, logic [IdxW-1:0] row);
+    row_read = '0;
+    for (int r = 1; r < IrcMaxM; r++) begin
+      if (row == IdxW'(r)) begin
+        for (int k = 0; k < r; k++) begin
+          row_read[k] = store[r*(r-1)/2+k];
+        end
+      end
     end
-    return l_q[EntryW'((((2*IdxW)'(row)*((2*IdxW)'(row)-1'b1))>>1)+(2*IdxW)'(k))];
   endfunction
 
-  // Lane map: the entry that each lane reads as sample and as coefficient
+  // Lane map. Lanes read three rows of L, row A at a lane's own column, row B shifted
+  // down by c and row D (row c) either way, or each lane its own row at column k.
   logic [IdxW:0] c1;
   logic [IdxW:0] word_mirror;
   logic two_items;
   logic [IdxW:0] item_first;
   logic [IrcDimW-1:0] items;
+  logic [IdxW-1:0] row_a;
+  logic [IdxW-1:0] row_b;
 
   assign c1 = (IdxW + 1)'(col_i) + 1'b1;
   assign word_mirror = (IdxW + 1)'(m_i) - (IdxW + 1)'(step_i);
@@ -83,54 +90,80 @@ module oyx_wht_factor_operands
   assign item_first = two_items ? {step_i, 1'b0} : (IdxW + 1)'(step_i);
   assign items = m_i - IrcDimW'(col_i);
 
+  always_comb begin
+    row_a = c1[IdxW-1:0];
+    if (forward_i) begin
+      row_a = col_i;
+    end else if (cross_tree_i && (item_first != '0)) begin
+      row_a = IdxW'((IdxW + 1)'(col_i) + item_first);
+    end
+    row_b = IdxW'((IdxW + 1)'(col_i) + item_first + 1'b1);
+  end
+
+  wx_t [IrcMaxM-1:0] l_row_a;
+  wx_t [IrcMaxM-1:0] l_row_b;
+  wx_t [IrcMaxM-1:0] l_row_d;
+  wx_t [IrcMaxM-1:0] l_own;
+
+  assign l_row_a = row_read(l_q, row_a);
+  assign l_row_b = row_read(l_q, row_b);
+  assign l_row_d = row_read(l_q, col_i);
+
+  // Column k of every row, for the sums that give lane i row i
+  always_comb begin
+    l_own = '0;
+    for (int r = 1; r < IrcMaxM; r++) begin
+      for (int k = 0; k < r; k++) begin
+        if (step_i == IdxW'(k)) begin
+          l_own[r] = l_q[r*(r-1)/2+k];
+        end
+      end
+    end
+  end
+
   logic [MacLanes-1:0] lanes;
-  logic [MacLanes-1:0][IdxW-1:0] sample_row;
-  logic [MacLanes-1:0][IdxW-1:0] sample_k;
-  logic [MacLanes-1:0][IdxW-1:0] coef_row;
-  logic [MacLanes-1:0][IdxW-1:0] coef_k;
+  logic [MacLanes-1:0] from_own;
+  logic [MacLanes-1:0] from_b;
+  logic [MacLanes-1:0] coef_a;
+  logic [MacLanes-1:0][IdxW-1:0] index_a;
+  logic [MacLanes-1:0][IdxW-1:0] index_b;
+  logic [MacLanes-1:0][IdxW-1:0] index_d;
 
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
       logic [IdxW:0] lane;
-      logic [IdxW:0] item;
       logic [IdxW:0] k;
       lane = (IdxW + 1)'(l);
-      item = '0;
       k = '0;
       lanes[l] = 1'b0;
-      sample_row[l] = IdxW'(l);
-      sample_k[l] = step_i;
-      coef_row[l] = col_i;
-      coef_k[l] = step_i;
+      from_own[l] = 1'b0;
+      from_b[l] = 1'b0;
+      coef_a[l] = 1'b0;
+      index_a[l] = step_i;
+      index_b[l] = IdxW'(lane - (IdxW + 1)'(col_i));
+      index_d[l] = step_i;
       if (cross_lanes_i) begin
-        // Lane i holds row i, lane 0 the partial pivot of row c + 1
+        // Lane i holds row i against row c, lane 0 the partial pivot of row c + 1
         lanes[l] = (l == 0) ? (c1 < (IdxW + 1)'(m_i)) :
             ((lane > (IdxW + 1)'(col_i)) && (lane < (IdxW + 1)'(m_i)));
-        if (l == 0) begin
-          sample_row[l] = c1[IdxW-1:0];
-          coef_row[l]   = c1[IdxW-1:0];
-        end
+        from_own[l] = (l != 0);
+        coef_a[l] = (l == 0);
       end else if (cross_tree_i) begin
         // Lanes are k, for item 2q below the split and item 2q + 1 from it
+        index_a[l] = IdxW'(l);
         if (lane < (IdxW + 1)'(col_i)) begin
-          item = item_first;
-          k = lane;
-          lanes[l] = 1'b1;
+          lanes[l]   = 1'b1;
+          coef_a[l]  = (item_first == '0);
+          index_d[l] = IdxW'(l);
         end else if (two_items && (lane < {col_i, 1'b0})) begin
-          item = item_first + 1'b1;
-          k = lane - (IdxW + 1)'(col_i);
-          lanes[l] = ((IrcDimW)'(item) < items);
+          lanes[l]   = (IrcDimW'(item_first + 1'b1) < items);
+          from_b[l]  = 1'b1;
+          index_d[l] = index_b[l];
         end
-        sample_row[l] = (item == '0) ? c1[IdxW-1:0] : IdxW'((IdxW + 1)'(col_i) + item);
-        coef_row[l] = (item == '0) ? c1[IdxW-1:0] : col_i;
-        sample_k[l] = k[IdxW-1:0];
-        coef_k[l] = k[IdxW-1:0];
       end else if (square_i) begin
-        lanes[l] = (l == 0);
-        sample_row[l] = c1[IdxW-1:0];
-        sample_k[l] = col_i;
-        coef_row[l] = c1[IdxW-1:0];
-        coef_k[l] = col_i;
+        lanes[l]   = (l == 0);
+        coef_a[l]  = 1'b1;
+        index_a[l] = col_i;
       end else if (forward_i) begin
         // Column p from lane p up, column M - p below it (the fold's map)
         if (lane >= (IdxW + 1)'(step_i)) begin
@@ -140,13 +173,30 @@ module oyx_wht_factor_operands
           k = lane + word_mirror;
           lanes[l] = (word_mirror > (IdxW + 1)'(step_i)) && (k < (IdxW + 1)'(col_i));
         end
-        sample_row[l] = col_i;
-        sample_k[l]   = k[IdxW-1:0];
+        index_a[l] = k[IdxW-1:0];
       end else if (product_i) begin
         lanes[l] = (lane > (IdxW + 1)'(col_i)) && (lane < (IdxW + 1)'(m_i));
       end else if (inverse_i) begin
         lanes[l] = (lane < (IdxW + 1)'(col_i));
       end
+    end
+  end
+
+  wx_t [MacLanes-1:0] sample_l;
+  wx_t [MacLanes-1:0] coef_l;
+
+  always_comb begin
+    for (int l = 0; l < MacLanes; l++) begin
+      wx_t entry_a;
+      entry_a = l_row_a[index_a[l]];
+      if (from_own[l]) begin
+        sample_l[l] = l_own[l];
+      end else if (from_b[l]) begin
+        sample_l[l] = l_row_b[index_b[l]];
+      end else begin
+        sample_l[l] = entry_a;
+      end
+      coef_l[l] = coef_a[l] ? entry_a : l_row_d[index_d[l]];
     end
   end
 
@@ -168,9 +218,9 @@ module oyx_wht_factor_operands
         req_o.sample[l] = sample_of(s_word_i[l]);
         req_o.coef_imm[l].re = CoefW'({1'b0, y_i});
       end else begin
-        req_o.sample[l] = sample_of(l_read(sample_row[l], sample_k[l]));
+        req_o.sample[l] = sample_of(sample_l[l]);
         if (!forward_i) begin
-          req_o.coef_imm[l] = conj_coef(l_read(coef_row[l], coef_k[l]));
+          req_o.coef_imm[l] = conj_coef(coef_l[l]);
         end
       end
     end

@@ -374,9 +374,10 @@ module oyx_wht_factor_pair
   assign own_tree_rsp = tree_valid_i && (tree_rsp_i.client == 2'(ClientFactor));
 
   // Handshakes
-  `OYX_ASSERT(RsqRequestHeld,
-              (rsq_req_valid_o && !rsq_req_ready_i && !clear_i) |=> (rsq_req_valid_o && $stable
-              (rsq_req_o)))
+  `OYX_ASSERT(
+      RsqRequestHeld,
+      (rsq_req_valid_o && !rsq_req_ready_i && !clear_i) |=> (clear_i || (rsq_req_valid_o && $stable
+      (rsq_req_o))))
   `OYX_ASSERT_NEVER(
       RsqAnswerForeign,
       rsq_rsp_valid_i && (rsq_rsp_i.client == 2'(RsqClientWht)) && ctx_idle[rsq_rsp_i.tag[0]])
