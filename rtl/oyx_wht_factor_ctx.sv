@@ -338,6 +338,10 @@ module oyx_wht_factor_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_busy_q <= 1'b0;
+      op_kind_q <= OP_PL;
+      op_col_q  <= '0;
+      op_step_q <= '0;
+      op_last_q <= '0;
     end else if (clear_i || stop) begin
       op_busy_q <= 1'b0;
     end else begin
@@ -629,6 +633,101 @@ module oyx_wht_factor_ctx
   )) : '0;
   assign row_total = row_acc_q + RowSumW'(w_mag) + RowSumW'(w_mag_low);
 
+  // Loads of the column and row stores
+  logic col0_load;
+  logic row_load;
+  logic signed [31:0] scan_entry;
+
+  assign col0_load  = (state_q == C_RUN) && col_ops && (col_q == '0) && !p_sent_q && u_valid_q[0];
+  assign row_load   = (lane_sums && (lane_tag.kind == OP_T)) || row_zero;
+  assign scan_entry = fread_data_i.data[64*scan_pos_q+:32];
+
+  // Operands and results, kept without reset beside their valid bits
+  always_ff @(posedge clk_i) begin
+    if ((state_q == C_IDLE) && start_i) begin
+      base_q <= start_ptr_i;
+    end
+    if ((state_q == C_META) && scan_data_valid_i) begin
+      slot_q <= fread_data_i.slot;
+    end
+    if (scan_valid_o && scan_ready_i) begin
+      scan_pos_q <= scan_entry_o[1:0];
+    end
+    if ((state_q == C_SCAN) && scan_data_valid_i && ((scan_got_q == '0) || (scan_entry > dmax_q)))
+    begin
+      dmax_q <= scan_entry;
+    end
+    if (state_q == C_SCALE) begin
+      e_q <= EW'((7'd46 - 7'(bit_length(dmax_q))) >> 1);
+    end
+    if (state_q == C_FLOOR) begin
+      if (2 * e_q >= 20) begin
+        fl_q <= FloorW'(dmax_q) << (2 * e_q - 20);
+      end else begin
+        fl_q <= FloorW'(dmax_q >> (20 - 2 * e_q));
+      end
+    end
+    if (rsq_own) begin
+      y_q[rsq_rsp_i.tag[IdxW:1]] <= rsq_rsp_i.y;
+    end
+    if (piv_valid_i && (piv_ctx_i == Index)) begin
+      u_q[piv_row_i] <= piv_u_i;
+      f_q[piv_row_i] <= piv_f_i;
+    end
+    if (res_valid_i && (res_ctx_i == Index)) begin
+      if (res_cross_i) begin
+        pword_q[res_row_i] <= res_word_i;
+      end else begin
+        partial_q <= res_exact_i;
+      end
+    end
+
+    // Column sums: zero for column 0, from the lanes or from the tree
+    if (col0_load) begin
+      sum_q <= '0;
+      sum_row0_q <= IdxW'(1);
+    end
+    if (lane_sums && (lane_tag.kind == OP_PL)) begin
+      for (int r = 0; r < IrcMaxM; r++) begin
+        if (col_rows_of(lane_tag.col) [r] || r == 0) begin
+          sum_q[r] <= mac_rsp_i.lane_sums[r];
+        end
+      end
+      sum_row0_q <= lane_tag.col + 1'b1;
+    end
+    if (tree_sums && (tree_tag.kind == OP_PT)) begin
+      sum_q[slot_lo[IdxW-1:0]] <= tree_rsp_i.lo;
+      if (item_hi_valid) begin
+        sum_q[slot_hi[IdxW-1:0]] <= tree_rsp_i.hi;
+      end
+      if (item_lo == '0) begin
+        sum_row0_q <= tree_tag.col + 1'b1;
+      end
+    end
+    if (lane_sums && (lane_tag.kind == OP_SQ)) begin
+      square_q <= mac_rsp_i.lane_sums[0].re;
+      square_row_q <= lane_tag.col + 1'b1;
+    end
+
+    // S of the row, then the row as written
+    if (tree_sums && (tree_tag.kind == OP_S)) begin
+      sword_q[tree_tag.step] <= s_high;
+      if (tree_low) begin
+        sword_q[tree_mirror[IdxW-1:0]] <= s_low;
+      end
+    end
+    if (row_load) begin
+      for (int j = 0; j < IrcMaxM; j++) begin
+        if (row_zero || IdxW'(j) >= srow_q) begin
+          row_q[j] <= '0;
+        end else begin
+          row_q[j] <= lane_word[j];
+        end
+      end
+      row_q[srow_q].re <= diag_word(y_q[srow_q], u_q[srow_q]);
+    end
+  end
+
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -653,6 +752,7 @@ module oyx_wht_factor_ctx
       w_q <= '0;
       m_q <= '0;
       wsum_q <= '0;
+      start_run();
     end else if (clear_i) begin
       state_q <= C_IDLE;
       meta_sent_q <= 1'b0;
@@ -675,6 +775,7 @@ module oyx_wht_factor_ctx
       w_q <= '0;
       m_q <= '0;
       wsum_q <= '0;
+      start_run();
     end else begin
       // Exact path and RSQRT round trips
       ex_open_q <= ex_open_q + (IdxW + 1)'(ex_valid_o && ex_ready_i) -
@@ -685,7 +786,6 @@ module oyx_wht_factor_ctx
         rsq_pend_q[rsq_pick] <= 1'b0;
       end
       if (rsq_own) begin
-        y_q[rsq_rsp_i.tag[IdxW:1]] <= rsq_rsp_i.y;
         y_valid_q[rsq_rsp_i.tag[IdxW:1]] <= 1'b1;
       end
 
@@ -703,10 +803,8 @@ module oyx_wht_factor_ctx
       end
       if (res_valid_i && (res_ctx_i == Index) && !stop) begin
         if (res_cross_i) begin
-          pword_q[res_row_i] <= res_word_i;
           pword_valid_q[res_row_i] <= 1'b1;
         end else begin
-          partial_q <= res_exact_i;
           partial_valid_q <= 1'b1;
         end
       end
@@ -714,9 +812,7 @@ module oyx_wht_factor_ctx
         if (piv_indefinite_i) begin
           state_q <= C_ABORT;
         end else begin
-          u_q[piv_row_i] <= piv_u_i;
-          f_q[piv_row_i] <= piv_f_i;
-          u_valid_q[piv_row_i] <= 1'b1;
+          u_valid_q[piv_row_i]  <= 1'b1;
           rsq_pend_q[piv_row_i] <= 1'b1;
           if (piv_floored_i && !diag_rule_q) begin
             floored_q <= 1'b1;
@@ -725,35 +821,20 @@ module oyx_wht_factor_ctx
       end
 
       // Column sums: zero for column 0, from the lanes or from the tree
-      if ((state_q == C_RUN) && col_ops && (col_q == '0) && !p_sent_q && u_valid_q[0]) begin
+      if (col0_load) begin
         p_sent_q <= 1'b1;
         sum_valid_q <= col_rows | IrcMaxM'(1);
-        for (int r = 0; r < IrcMaxM; r++) begin
-          sum_q[r] <= '0;
-        end
-        sum_row0_q <= IdxW'(1);
       end
       if (dispatch_p) begin
         p_sent_q <= 1'b1;
       end
       if (lane_sums && (lane_tag.kind == OP_PL)) begin
-        for (int r = 0; r < IrcMaxM; r++) begin
-          if (col_rows_of(lane_tag.col) [r] || r == 0) begin
-            sum_q[r] <= mac_rsp_i.lane_sums[r];
-            sum_valid_q[r] <= 1'b1;
-          end
-        end
-        sum_row0_q <= lane_tag.col + 1'b1;
+        sum_valid_q <= sum_valid_q | col_rows_of(lane_tag.col) | IrcMaxM'(1);
       end
       if (tree_sums && (tree_tag.kind == OP_PT)) begin
-        sum_q[slot_lo[IdxW-1:0]] <= tree_rsp_i.lo;
         sum_valid_q[slot_lo[IdxW-1:0]] <= 1'b1;
         if (item_hi_valid) begin
-          sum_q[slot_hi[IdxW-1:0]] <= tree_rsp_i.hi;
           sum_valid_q[slot_hi[IdxW-1:0]] <= 1'b1;
-        end
-        if (item_lo == '0) begin
-          sum_row0_q <= tree_tag.col + 1'b1;
         end
       end
 
@@ -769,9 +850,7 @@ module oyx_wht_factor_ctx
         sq_sent_q <= 1'b1;
       end
       if (lane_sums && (lane_tag.kind == OP_SQ)) begin
-        square_q <= mac_rsp_i.lane_sums[0].re;
         square_valid_q <= 1'b1;
-        square_row_q <= lane_tag.col + 1'b1;
       end
       if ((state_q == C_RUN) && col_ops && sq_sent_q && l_done_q) begin
         col_q <= col_q + 1'b1;
@@ -789,23 +868,11 @@ module oyx_wht_factor_ctx
       end
       if (tree_sums && (tree_tag.kind == OP_S)) begin
         s_back_q <= s_back_q + 1'b1;
-        sword_q[tree_tag.step] <= s_high;
-        if (tree_low) begin
-          sword_q[tree_mirror[IdxW-1:0]] <= s_low;
-        end
       end
       if (dispatch_t) begin
         t_sent_q <= 1'b1;
       end
-      if ((lane_sums && (lane_tag.kind == OP_T)) || row_zero) begin
-        for (int j = 0; j < IrcMaxM; j++) begin
-          if (row_zero || IdxW'(j) >= srow_q) begin
-            row_q[j] <= '0;
-          end else begin
-            row_q[j] <= lane_word[j];
-          end
-        end
-        row_q[srow_q].re <= diag_word(y_q[srow_q], u_q[srow_q]);
+      if (row_load) begin
         w_active_q <= 1'b1;
         wrow_q <= srow_q;
         w_word_q <= '0;
@@ -836,7 +903,6 @@ module oyx_wht_factor_ctx
       unique case (state_q)
         C_IDLE: begin
           if (start_i) begin
-            base_q <= start_ptr_i;
             meta_sent_q <= 1'b0;
             state_q <= C_META;
           end
@@ -846,7 +912,6 @@ module oyx_wht_factor_ctx
             meta_sent_q <= 1'b1;
           end
           if (scan_data_valid_i) begin
-            slot_q <= fread_data_i.slot;
             w_q <= fread_data_i.w;
             killed_q <= fread_data_i.killed;
             m_q <= IrcDimW'(shape_i[fread_data_i.slot].m);
@@ -863,14 +928,8 @@ module oyx_wht_factor_ctx
         C_SCAN: begin
           if (scan_valid_o && scan_ready_i) begin
             scan_issue_q <= scan_issue_q + 1'b1;
-            scan_pos_q   <= scan_entry_o[1:0];
           end
           if (scan_data_valid_i) begin
-            logic signed [31:0] rd;
-            rd = fread_data_i.data[64*scan_pos_q+:32];
-            if (scan_got_q == '0 || rd > dmax_q) begin
-              dmax_q <= rd;
-            end
             scan_got_q <= scan_got_q + 1'b1;
             if (scan_got_q == last_row) begin
               state_q <= C_SCALE;
@@ -878,15 +937,9 @@ module oyx_wht_factor_ctx
           end
         end
         C_SCALE: begin
-          e_q <= EW'((7'd46 - 7'(bit_length(dmax_q))) >> 1);
           state_q <= (dmax_q <= 0) ? C_FINISH : C_FLOOR;
         end
         C_FLOOR: begin
-          if (2 * e_q >= 20) begin
-            fl_q <= FloorW'(dmax_q) << (2 * e_q - 20);
-          end else begin
-            fl_q <= FloorW'(dmax_q >> (20 - 2 * e_q));
-          end
           mode_q <= MODE_CHOLESKY;
           start_run();
           state_q <= C_RUN;
@@ -944,8 +997,12 @@ module oyx_wht_factor_ctx
     s_back_q <= '0;
     t_sent_q <= 1'b0;
     w_active_q <= 1'b0;
+    wrow_q <= '0;
+    w_word_q <= '0;
     rows_done_q <= 1'b0;
     row_acc_q <= '0;
+    scan_issue_q <= '0;
+    scan_got_q <= '0;
   endtask
 
   // Outcome
