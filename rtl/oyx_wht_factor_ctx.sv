@@ -529,11 +529,14 @@ module oyx_wht_factor_ctx
   logic ex_diag_pivot;
   logic ex_square;
   logic ex_sum;
+  logic square_now;
 
   assign ex_first_pivot = (state_q == C_RUN) && !piv0_sent_q;
   assign ex_diag_pivot = (state_q == C_DIAG) && (diag_issue_q < (IdxW + 1)'(m_q));
-  assign ex_square = (state_q == C_RUN) && square_valid_q;
-  assign ex_sum = (state_q == C_RUN) && sum_any && !square_valid_q && u_valid_q[col_q];
+  // The square goes to the exact path as it arrives, or waits behind the other context
+  assign square_now = lane_sums && (lane_tag.kind == OP_SQ);
+  assign ex_square = (state_q == C_RUN) && (square_valid_q || square_now);
+  assign ex_sum = (state_q == C_RUN) && sum_any && !ex_square && u_valid_q[col_q];
   assign ex_valid_o = ex_first_pivot || ex_diag_pivot || ex_square || ex_sum;
 
   always_comb begin
@@ -553,10 +556,10 @@ module oyx_wht_factor_ctx
     end else if (ex_square) begin
       ex_pivot_o = 1'b1;
       ex_use_partial_o = 1'b1;
-      ex_row_o = square_row_q;
-      ex_col_o = square_row_q;
+      ex_row_o = square_valid_q ? square_row_q : lane_tag.col + 1'b1;
+      ex_col_o = ex_row_o;
       ex_value_o = '0;
-      ex_value_o.re = square_q;
+      ex_value_o.re = square_valid_q ? square_q : mac_rsp_i.lane_sums[0].re;
     end else if (sum_pick == '0) begin
       ex_row_o = sum_row0_q;
       ex_col_o = sum_row0_q;
@@ -588,9 +591,15 @@ module oyx_wht_factor_ctx
     end
   end
 
-  assign rsq_valid_o = (rsq_pend_q != '0) && running;
-  assign rsq_row_o = rsq_pick;
-  assign rsq_x_o = f_q[rsq_pick];
+  // A pivot asks in the cycle it arrives when no older row is waiting
+  logic piv_now;
+  logic rsq_direct;
+
+  assign piv_now = piv_valid_i && (piv_ctx_i == Index) && !piv_indefinite_i && running;
+  assign rsq_direct = (rsq_pend_q == '0) && piv_now;
+  assign rsq_valid_o = ((rsq_pend_q != '0) && running) || rsq_direct;
+  assign rsq_row_o = rsq_direct ? piv_row_i : rsq_pick;
+  assign rsq_x_o = rsq_direct ? piv_f_i : f_q[rsq_pick];
   assign rsq_own = rsq_rsp_valid_i && (rsq_rsp_i.client == 2'(RsqClientWht)) &&
       (rsq_rsp_i.tag[0] == Index);
 
@@ -782,7 +791,7 @@ module oyx_wht_factor_ctx
           (IdxW + 1)'(res_valid_i && (res_ctx_i == Index)) -
           (IdxW + 1)'(piv_valid_i && (piv_ctx_i == Index));
       rsq_open_q <= rsq_open_q + (IdxW + 1)'(rsq_valid_o && rsq_ready_i) - (IdxW + 1)'(rsq_own);
-      if (rsq_valid_o && rsq_ready_i) begin
+      if (rsq_valid_o && rsq_ready_i && !rsq_direct) begin
         rsq_pend_q[rsq_pick] <= 1'b0;
       end
       if (rsq_own) begin
@@ -812,8 +821,10 @@ module oyx_wht_factor_ctx
         if (piv_indefinite_i) begin
           state_q <= C_ABORT;
         end else begin
-          u_valid_q[piv_row_i]  <= 1'b1;
-          rsq_pend_q[piv_row_i] <= 1'b1;
+          u_valid_q[piv_row_i] <= 1'b1;
+          if (!(rsq_direct && rsq_ready_i)) begin
+            rsq_pend_q[piv_row_i] <= 1'b1;
+          end
           if (piv_floored_i && !diag_rule_q) begin
             floored_q <= 1'b1;
           end
@@ -849,7 +860,7 @@ module oyx_wht_factor_ctx
       if (dispatch_sq) begin
         sq_sent_q <= 1'b1;
       end
-      if (lane_sums && (lane_tag.kind == OP_SQ)) begin
+      if (square_now && !(ex_valid_o && ex_ready_i)) begin
         square_valid_q <= 1'b1;
       end
       if ((state_q == C_RUN) && col_ops && sq_sent_q && l_done_q) begin
