@@ -1,4 +1,5 @@
 # Factor context pair testbench, 16-antenna build with IRC up to 16 antennas
+# (OYX_IRC16)
 
 SHELL := /bin/bash
 .SHELLFLAGS := -euo pipefail -c
@@ -11,13 +12,8 @@ SEEDS ?= 1 2 3
 BATCHES ?= 60
 BUILD_DIR ?= $(ROOT)/build/unit/factor16
 
-# The package is built with IrcMaxM = MaxM and the staging ring of two factor
-# contexts (164 beats), so that the 16-lane unit is elaborated before the
-# 16-antenna IRC limit is lifted
-PKG := $(BUILD_DIR)/irc16/oyx_pkg.sv
-
 SOURCES := \
-	$(PKG) \
+	$(RTL)/oyx_pkg.sv \
 	$(RTL)/oyx_wht_pkg.sv \
 	$(RTL)/oyx_ram_1r1w.sv \
 	$(wildcard $(RTL)/macros/*.sv) \
@@ -49,18 +45,12 @@ run: $(SIM)
 
 build: $(SIM)
 
-$(PKG): $(RTL)/oyx_pkg.sv Makefile
-	@mkdir -p $(dir $@)
-	perl -0pe 's/IrcMaxM = 8;/IrcMaxM = MaxM;/; s/WhtStageBeats =\s*\n[^;]*;/WhtStageBeats = 164;/' $< > $@
-	grep -q 'IrcMaxM = MaxM;' $@
-	grep -q 'WhtStageBeats = 164;' $@
-
 $(SIM): $(SOURCES) $(CXX_SOURCES) $(wildcard $(MODEL)/*.h) Makefile
 	@echo "factor16: building with Verilator in $(BUILD_DIR)"
 	@mkdir -p $(BUILD_DIR)
 	verilator --cc --exe --build -j $(JOBS) --assert --x-assign unique --x-initial unique \
 	  -Wno-fatal -Wno-lint -Wno-style +incdir+$(RTL) --top-module oyx_wht_factor_tb \
-	  +define+OYX_RX16 -Mdir $(BUILD_DIR)/obj -CFLAGS "-O2 -std=c++17 -I$(MODEL)" \
+	  +define+OYX_RX16 +define+OYX_IRC16 -Mdir $(BUILD_DIR)/obj -CFLAGS "-O2 -std=c++17 -I$(MODEL)" \
 	  $(SOURCES) $(CXX_SOURCES) > $(BUILD_DIR)/build.log 2>&1 || { tail -40 $(BUILD_DIR)/build.log; exit 1; }
 
 clean:

@@ -19,7 +19,7 @@ namespace {
 
 constexpr int kMaxM = 16;
 constexpr int kNumSlots = 4;
-constexpr int kWSlots = 8;
+constexpr int kWSlots = 6;
 constexpr int kWordsPerSlot = kMaxM / 2 + 1;
 constexpr int kStageBeats = 164;
 constexpr uint64_t kHangCycles = 20000;
