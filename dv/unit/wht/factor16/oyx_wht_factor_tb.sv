@@ -42,6 +42,8 @@ module oyx_wht_factor_tb
     output logic                 cov_done_o,
     output logic                 idle_o,
     output logic                 factor_issue_o,
+    output logic                 w_write_o,
+    output wslot_t               w_write_slot_o,
     output logic                 tree_issue_o,
 
     // W store as written
@@ -202,7 +204,11 @@ module oyx_wht_factor_tb
   );
 
   assign factor_issue_o = mac_valid[ClientFactor] && mac_ready[ClientFactor];
-  assign tree_issue_o   = factor_issue_o && mac_req[ClientFactor].tree;
+  assign w_write_o = w_we;
+  assign w_write_slot_o = wslot_t'(w_waddr / WAddrW'(WWordsPerSlot));
+  assign w_write_o = w_we;
+  assign w_write_slot_o = wslot_t'(w_waddr / WAddrW'(WWordsPerSlot));
+  assign tree_issue_o = factor_issue_o && mac_req[ClientFactor].tree;
 
   oyx_ram_1r1w #(
       .Depth (WDepth),

@@ -233,6 +233,9 @@ class Harness {
   // Check the outputs of this cycle
   void observe() {
     top_->eval();
+    if (top_->w_write_o) {
+      ++words_[top_->w_write_slot_o];
+    }
     if (top_->factor_issue_o) {
       ++issues_;
       tree_issues_ += top_->tree_issue_o;
@@ -275,6 +278,20 @@ class Harness {
           ok_ = false;
         }
       }
+    }
+    if (!item->killed && item->w_valid && item->expected.mode == oyx::kWhtCholesky) {
+      int expected = 0;
+      for (int i = 0; i < item->m; ++i) {
+        expected += std::min(i, item->m / 2) + 1;
+      }
+      if (words_[item->widx] != expected) {
+        std::printf("factor16: FAIL %d W word writes at M = %d, expected %d\n", words_[item->widx],
+                    item->m, expected);
+        ok_ = false;
+      }
+    }
+    if (item->w_valid) {
+      words_[item->widx] = 0;
     }
     if (!item->killed && item->w_valid) {
       ++checked_[item->kind];
@@ -330,6 +347,7 @@ class Harness {
         top_->clear_i = 0;
         std::printf("factor16: cleared with %zu items in flight\n", placed_.size());
         placed_.clear();
+        std::fill(std::begin(words_), std::end(words_), 0);
         clear_at_ = 0;
         ++clears_;
         continue;
@@ -392,6 +410,7 @@ class Harness {
   int tree_issues_ = 0;
   uint64_t idle_since_ = 0;
   std::deque<Item*> placed_;
+  int words_[kWSlots] = {};
   int checked_[kKinds] = {};
   uint64_t cycles_sum_ = 0;
   uint64_t cycles_count_ = 0;
