@@ -24,11 +24,11 @@ constexpr int kWordsPerSlot = kMaxM / 2 + 1;
 constexpr int kStageBeats = 164;
 constexpr uint64_t kHangCycles = 20000;
 
-enum Kind { kPsd, kLowRank, kRankOne, kIndefinite, kNegativeDiag, kZero, kSmall, kKinds };
+enum Kind { kPsd, kLowRank, kRankOne, kIndefinite, kNegativeDiag, kZero, kSmall, kWild, kKinds };
 
 const char* kind_name(int kind) {
   static const char* names[] = {"psd", "low-rank", "rank-one", "indefinite",
-                                "negative-diagonal", "zero", "small"};
+                                "negative-diagonal", "zero", "small", "wild"};
   return names[kind];
 }
 
@@ -56,6 +56,18 @@ oyx::Mat make_cov(std::mt19937_64& rng, int m, int kind) {
   std::normal_distribution<double> normal(0.0, 1.0);
   oyx::Mat r(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
   if (kind == kZero) {
+    return r;
+  }
+  // Full-range parts with a small diagonal, which saturate L and W and clamp scaled entries
+  if (kind == kWild) {
+    std::uniform_int_distribution<int64_t> part(-2147483648LL, 2147483647LL);
+    std::uniform_int_distribution<int64_t> small(1, 64);
+    for (int i = 0; i < m; ++i) {
+      for (int j = 0; j < i; ++j) {
+        r[i][j] = oyx::Cplx{part(rng), part(rng)};
+      }
+      r[i][i] = oyx::Cplx{(rng() % 4) ? small(rng) : part(rng) & 0x7fffffff, 0};
+    }
     return r;
   }
   int rank = m + 2;
