@@ -307,6 +307,8 @@ class Harness {
     }
     if (!item->killed && item->w_valid) {
       ++checked_[item->kind];
+      ++modes_[item->expected.mode];
+      floored_ += (item->expected.mode == oyx::kWhtCholesky && item->expected.floored) ? 1 : 0;
       cycles_sum_ += cycle_ - item->taken;
       ++cycles_count_;
       if (item->expected.mode == oyx::kWhtCholesky && single_) {
@@ -401,6 +403,8 @@ class Harness {
 
   std::mt19937_64& rng() { return rng_; }
   int clears() const { return clears_; }
+  const int* modes() const { return modes_; }
+  int floored() const { return floored_; }
   void single(bool value) { single_ = value; }
   const int* checked() const { return checked_; }
   double mean_cycles() const { return cycles_count_ ? double(cycles_sum_) / cycles_count_ : 0; }
@@ -423,6 +427,8 @@ class Harness {
   uint64_t idle_since_ = 0;
   std::deque<Item*> placed_;
   int words_[kWSlots] = {};
+  int modes_[3] = {};
+  int floored_ = 0;
   int checked_[kKinds] = {};
   uint64_t cycles_sum_ = 0;
   uint64_t cycles_count_ = 0;
@@ -501,6 +507,9 @@ int main(int argc, char** argv) {
   for (int k = 0; k < kKinds; ++k) {
     std::printf("factor16: checked %d %s PRBs\n", checked[k], kind_name(k));
   }
+  std::printf("factor16: %d ZERO, %d CHOLESKY (%d floored) and %d DIAGONAL outcomes\n",
+              harness.modes()[oyx::kWhtZero], harness.modes()[oyx::kWhtCholesky],
+              harness.floored(), harness.modes()[oyx::kWhtDiagonal]);
   std::printf("factor16: %d clears in flight\n", harness.clears());
   std::printf("factor16: mean cycles from item to outcome %.0f\n", harness.mean_cycles());
   std::printf("factor16: %s (seed %llu)\n", ok ? "PASS" : "FAIL",
