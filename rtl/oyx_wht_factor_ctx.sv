@@ -63,16 +63,35 @@ module oyx_wht_factor_ctx
     input  logic                   rsq_rsp_valid_i,
     input  rsq_rsp_t               rsq_rsp_i,
 
-    // MAC array
-    output logic      mac_valid_o,
-    output logic      mac_chain_o,
-    output logic      mac_lock_o,
-    output mac_req_t  mac_req_o,
-    input  logic      mac_ready_i,
-    input  logic      mac_rsp_valid_i,
-    input  mac_rsp_t  mac_rsp_i,
-    input  logic      tree_valid_i,
-    input  tree_rsp_t tree_rsp_i,
+    // Issue and operands, taken into the pair's request register
+    output logic                             op_valid_o,
+    output logic                             op_chain_o,
+    output logic                             op_lock_o,
+    output logic [                      5:0] op_kinds_o,
+    output logic [                      2:0] op_code_o,
+    output logic                             op_tree_o,
+    output logic                             op_last_o,
+    output logic [              IrcDimW-2:0] op_col_o,
+    output logic [              IrcDimW-2:0] op_step_o,
+    output logic [                 RsqW-1:0] op_y_o,
+    output wx_t  [             MacLanes-1:0] pword_o,
+    output wx_t  [             MacLanes-1:0] sword_o,
+    output wx_t  [IrcMaxM*(IrcMaxM-1)/2-1:0] lstore_o,
+    input  logic                             op_take_i,
+    input  logic                             op_held_i,
+
+    // Grant of a taken issue by the MAC array, and the sums
+    input  logic                    grant_i,
+    input  logic      [        2:0] grant_code_i,
+    input  logic                    grant_tree_i,
+    input  logic                    grant_last_i,
+    input  logic      [IrcDimW-2:0] grant_col_i,
+    input  logic      [IrcDimW-2:0] grant_step_i,
+    output logic                    stop_o,
+    input  logic                    mac_rsp_valid_i,
+    input  mac_rsp_t                mac_rsp_i,
+    input  logic                    tree_valid_i,
+    input  tree_rsp_t               tree_rsp_i,
 
     // W store writes
     output logic                  w_valid_o,
@@ -205,6 +224,7 @@ module oyx_wht_factor_ctx
   assign last_row = IdxW'(m_q - 1'b1);
   assign running = (state_q == C_RUN) || (state_q == C_DIAG);
   assign stop = (state_q == C_ABORT);
+  assign stop_o = stop;
 
   // Start reads
   logic meta_sent_q;
@@ -303,12 +323,28 @@ module oyx_wht_factor_ctx
   logic op_last;
   logic issue_free;
 
-  assign op_grant = mac_valid_o && mac_ready_i;
+  assign op_grant = op_valid_o && op_take_i;
   assign op_last = (op_step_q == op_last_q);
   assign issue_free = !op_busy_q || (op_grant && op_last);
-  assign mac_valid_o = op_busy_q && !stop;
-  assign mac_chain_o = op_kind_q inside {OP_PL, OP_PT, OP_L, OP_SQ};
-  assign mac_lock_o = op_busy_q && (op_kind_q == OP_PL) && (op_step_q != '0);
+  assign op_valid_o = op_busy_q && !stop;
+  assign op_chain_o = op_kind_q inside {OP_PL, OP_PT, OP_L, OP_SQ};
+  assign op_lock_o = op_busy_q && (op_kind_q == OP_PL) && (op_step_q != '0);
+  assign op_kinds_o = {
+    op_kind_q == OP_T,
+    op_kind_q == OP_S,
+    op_kind_q == OP_SQ,
+    op_kind_q == OP_L,
+    op_kind_q == OP_PT,
+    op_kind_q == OP_PL
+  };
+  assign op_code_o = op_kind_q;
+  assign op_tree_o = op_kind_q inside {OP_PT, OP_S};
+  assign op_last_o = op_last;
+  assign op_col_o = op_col_q;
+  assign op_step_o = op_step_q;
+  assign op_y_o = y_q[op_col_q];
+  assign pword_o = pword_q;
+  assign sword_o = sword_q;
 
   // Readiness
   logic dispatch_l;
@@ -373,28 +409,22 @@ module oyx_wht_factor_ctx
   tag_t lane_tag;
   tag_t tree_tag;
 
-  oyx_wht_factor_operands u_operands (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cross_lanes_i(op_busy_q && op_kind_q == OP_PL),
-      .cross_tree_i (op_busy_q && op_kind_q == OP_PT),
-      .product_i    (op_busy_q && op_kind_q == OP_L),
-      .square_i     (op_busy_q && op_kind_q == OP_SQ),
-      .forward_i    (op_busy_q && op_kind_q == OP_S),
-      .inverse_i    (op_busy_q && op_kind_q == OP_T),
-      .m_i          (m_q),
-      .col_i        (op_col_q),
-      .step_i       (op_step_q),
-      .y_i          (y_q[op_col_q]),
-      .p_word_i     (pword_q),
-      .s_word_i     (sword_q),
-      .widx_i       (w_q.idx),
-      .req_o        (mac_req_o),
-      .l_we_i       (l_we),
-      .l_col_i      (lane_tag.col),
-      .l_lanes_i    (col_rows_of(lane_tag.col)),
-      .l_word_i     (l_word)
-  );
+  // L store, written a column at a time by the product lanes
+  localparam int unsigned LEntries = IrcMaxM * (IrcMaxM - 1) / 2;
+
+  wx_t [LEntries-1:0] l_q;
+
+  for (genvar i = 1; i < IrcMaxM; i++) begin : gen_row
+    for (genvar k = 0; k < i; k++) begin : gen_col
+      always_ff @(posedge clk_i) begin
+        if (l_we && (i > 32'(lane_tag.col)) && (i < 32'(m_q)) && (lane_tag.col == IdxW'(k))) begin
+          l_q[i*(i-1)/2+k] <= l_word[i];
+        end
+      end
+    end
+  end
+
+  assign lstore_o = l_q;
 
   // Operations in flight: lane sums after MacLatency, tree sums after TreeLatency
   tag_t lane_line_q[ 1:MacLatency];
@@ -403,10 +433,10 @@ module oyx_wht_factor_ctx
   logic push_tree;
 
   assign push.valid = 1'b1;
-  assign push.kind  = op_kind_q;
-  assign push.col   = op_col_q;
-  assign push.step  = op_step_q;
-  assign push_tree  = op_kind_q inside {OP_PT, OP_S};
+  assign push.kind  = op_e'(grant_code_i);
+  assign push.col   = grant_col_i;
+  assign push.step  = grant_step_i;
+  assign push_tree  = grant_tree_i;
 
   // Every tree issue has sums of its own, a per-lane operation only its last
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -425,8 +455,8 @@ module oyx_wht_factor_ctx
         tree_line_q[s] <= '0;
       end
     end else begin
-      lane_line_q[1] <= (op_grant && op_last && !push_tree) ? push : '0;
-      tree_line_q[1] <= (op_grant && push_tree) ? push : '0;
+      lane_line_q[1] <= (grant_i && grant_last_i && !push_tree) ? push : '0;
+      tree_line_q[1] <= (grant_i && push_tree) ? push : '0;
       for (int s = 2; s <= MacLatency; s++) begin
         lane_line_q[s] <= lane_line_q[s-1];
       end
@@ -439,7 +469,7 @@ module oyx_wht_factor_ctx
   logic in_flight;
 
   always_comb begin
-    in_flight = op_busy_q || (ex_open_q != '0) || (rsq_open_q != '0);
+    in_flight = op_busy_q || op_held_i || (ex_open_q != '0) || (rsq_open_q != '0);
     for (int s = 1; s <= MacLatency; s++) begin
       in_flight = in_flight || lane_line_q[s].valid;
     end
@@ -1039,12 +1069,11 @@ module oyx_wht_factor_ctx
   assign own_lane_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientFactor));
   assign own_tree_rsp = tree_valid_i && (tree_rsp_i.client == 2'(ClientFactor));
   assign unused = ^{rsq_rsp_i, mac_rsp_i.client, tree_rsp_i.client, fread_data_i, res_exact_i,
-                   lane_tag.step, slot_lo[IdxW], slot_hi[IdxW]};
+                   lane_tag.step, slot_lo[IdxW], slot_hi[IdxW], l_word[0]};
 
   // Handshakes
-  `OYX_ASSERT(IssueHeld,
-              (mac_valid_o && !mac_ready_i && !clear_i) |=> (stop || (mac_valid_o && $stable
-              ({op_kind_q, op_col_q, op_step_q}))))
+  `OYX_ASSERT(IssueHeld, (op_valid_o && !op_take_i && !clear_i) |=> (stop || (op_valid_o && $stable
+                         ({op_kind_q, op_col_q, op_step_q}))))
   `OYX_ASSERT(LaneSumsOnTag, lane_tag.valid |-> own_lane_rsp)
   `OYX_ASSERT(TreeSumsOnTag, tree_tag.valid |-> own_tree_rsp)
   `OYX_ASSERT_NEVER(RsqAnswerUnasked, rsq_own && (rsq_open_q == '0))

@@ -1,4 +1,4 @@
-// Factor L store and 16-lane issues
+// Factor issues of the 16-lane unit
 
 `include "oyx_assert.svh"
 
@@ -10,26 +10,21 @@ module oyx_wht_factor_operands
     input logic rst_ni,
 
     // Issue: the kind, column c (or W row i) and step (k, pair q or word p)
-    input  logic                    cross_lanes_i,
-    input  logic                    cross_tree_i,
-    input  logic                    product_i,
-    input  logic                    square_i,
-    input  logic                    forward_i,
-    input  logic                    inverse_i,
-    input  logic     [ IrcDimW-1:0] m_i,
-    input  logic     [ IrcDimW-2:0] col_i,
-    input  logic     [ IrcDimW-2:0] step_i,
-    input  logic     [    RsqW-1:0] y_i,
-    input  wx_t      [MacLanes-1:0] p_word_i,
-    input  wx_t      [MacLanes-1:0] s_word_i,
-    input  wslot_t                  widx_i,
-    output mac_req_t                req_o,
-
-    // Column of L from the product lanes
-    input logic                l_we_i,
-    input logic [ IrcDimW-2:0] l_col_i,
-    input logic [MacLanes-1:0] l_lanes_i,
-    input wx_t  [MacLanes-1:0] l_word_i
+    input  logic                                 cross_lanes_i,
+    input  logic                                 cross_tree_i,
+    input  logic                                 product_i,
+    input  logic                                 square_i,
+    input  logic                                 forward_i,
+    input  logic                                 inverse_i,
+    input  logic     [              IrcDimW-1:0] m_i,
+    input  logic     [              IrcDimW-2:0] col_i,
+    input  logic     [              IrcDimW-2:0] step_i,
+    input  logic     [                 RsqW-1:0] y_i,
+    input  wx_t      [             MacLanes-1:0] p_word_i,
+    input  wx_t      [             MacLanes-1:0] s_word_i,
+    input  wslot_t                               widx_i,
+    input  wx_t      [IrcMaxM*(IrcMaxM-1)/2-1:0] l_store_i,
+    output mac_req_t                             req_o
 );
 
   localparam int unsigned IdxW = IrcDimW - 1;
@@ -48,19 +43,6 @@ module oyx_wht_factor_operands
     result.im = MacSampleW'(value.im);
     return result;
   endfunction
-
-  // Store, row by row below the diagonal
-  wx_t [LEntries-1:0] l_q;
-
-  for (genvar i = 1; i < IrcMaxM; i++) begin : gen_row
-    for (genvar k = 0; k < i; k++) begin : gen_col
-      always_ff @(posedge clk_i) begin
-        if (l_we_i && l_lanes_i[i] && (l_col_i == IdxW'(k))) begin
-          l_q[i*(i-1)/2+k] <= l_word_i[i];
-        end
-      end
-    end
-  end
 
   // Rows of the store, zero past the diagonal
   function automatic wx_t [IrcMaxM-1:0] row_read(wx_t [LEntries-1:0] store, logic [IdxW-1:0] row);
@@ -105,9 +87,9 @@ module oyx_wht_factor_operands
   wx_t [IrcMaxM-1:0] l_row_d;
   wx_t [IrcMaxM-1:0] l_own;
 
-  assign l_row_a = row_read(l_q, row_a);
-  assign l_row_b = row_read(l_q, row_b);
-  assign l_row_d = row_read(l_q, col_i);
+  assign l_row_a = row_read(l_store_i, row_a);
+  assign l_row_b = row_read(l_store_i, row_b);
+  assign l_row_d = row_read(l_store_i, col_i);
 
   // Column k of every row, for the sums that give lane i row i
   always_comb begin
@@ -115,7 +97,7 @@ module oyx_wht_factor_operands
     for (int r = 1; r < IrcMaxM; r++) begin
       for (int k = 0; k < r; k++) begin
         if (step_i == IdxW'(k)) begin
-          l_own[r] = l_q[r*(r-1)/2+k];
+          l_own[r] = l_store_i[r*(r-1)/2+k];
         end
       end
     end
@@ -226,13 +208,8 @@ module oyx_wht_factor_operands
     end
   end
 
-  logic unused;
-
-  assign unused = ^l_word_i[0];
-
   `OYX_ASSERT_ONEHOT0(OneKind, {cross_lanes_i, cross_tree_i, product_i, square_i, forward_i,
                                 inverse_i})
-  `OYX_ASSERT_NEVER(WriteOnDiagonal, l_we_i && l_lanes_i[0])
 
   if (MacLanes != IrcMaxM) begin : gen_lanes_check
     $error("oyx_wht_factor_operands needs one MAC lane per antenna");

@@ -94,11 +94,32 @@ module oyx_wht_factor_pair
   logic [Contexts-1:0][IdxW-1:0] rsq_row;
   logic [Contexts-1:0][RsqW-1:0] rsq_x;
   logic [Contexts-1:0] rsq_ready;
-  logic [Contexts-1:0] mac_valid;
-  logic [Contexts-1:0] mac_chain;
-  logic [Contexts-1:0] mac_lock;
-  mac_req_t [Contexts-1:0] mac_req;
-  logic [Contexts-1:0] mac_ready;
+  logic [Contexts-1:0] op_valid;
+  logic [Contexts-1:0] op_chain;
+  logic [Contexts-1:0] op_lock;
+  logic [Contexts-1:0][5:0] op_kinds;
+  logic [Contexts-1:0][2:0] op_code;
+  logic [Contexts-1:0] op_tree;
+  logic [Contexts-1:0] op_last;
+  logic [Contexts-1:0][IdxW-1:0] op_col;
+  logic [Contexts-1:0][IdxW-1:0] op_step;
+  logic [Contexts-1:0][RsqW-1:0] op_y;
+  wword_t [Contexts-1:0] ctx_pword;
+  wword_t [Contexts-1:0] ctx_sword;
+  wx_t [Contexts-1:0][IrcMaxM*(IrcMaxM-1)/2-1:0] ctx_lstore;
+  logic [Contexts-1:0] op_take;
+  logic [Contexts-1:0] op_held;
+  logic [Contexts-1:0] granted;
+  logic [Contexts-1:0] ctx_stop;
+
+  // Issue in the request register
+  logic req_valid_q;
+  logic req_ctx_q;
+  logic [2:0] req_code_q;
+  logic req_tree_q;
+  logic req_last_q;
+  logic [IdxW-1:0] req_col_q;
+  logic [IdxW-1:0] req_step_q;
   logic [Contexts-1:0] w_valid;
   logic [Contexts-1:0][MacLanes-1:0] w_wmask;
   logic [Contexts-1:0][WAddrW-1:0] w_waddr;
@@ -183,11 +204,28 @@ module oyx_wht_factor_pair
         .rsq_ready_i      (rsq_ready[x]),
         .rsq_rsp_valid_i  (rsq_rsp_valid_i),
         .rsq_rsp_i        (rsq_rsp_i),
-        .mac_valid_o      (mac_valid[x]),
-        .mac_chain_o      (mac_chain[x]),
-        .mac_lock_o       (mac_lock[x]),
-        .mac_req_o        (mac_req[x]),
-        .mac_ready_i      (mac_ready[x]),
+        .op_valid_o       (op_valid[x]),
+        .op_chain_o       (op_chain[x]),
+        .op_lock_o        (op_lock[x]),
+        .op_kinds_o       (op_kinds[x]),
+        .op_code_o        (op_code[x]),
+        .op_tree_o        (op_tree[x]),
+        .op_last_o        (op_last[x]),
+        .op_col_o         (op_col[x]),
+        .op_step_o        (op_step[x]),
+        .op_y_o           (op_y[x]),
+        .pword_o          (ctx_pword[x]),
+        .sword_o          (ctx_sword[x]),
+        .lstore_o         (ctx_lstore[x]),
+        .op_take_i        (op_take[x]),
+        .op_held_i        (op_held[x]),
+        .grant_i          (granted[x]),
+        .grant_code_i     (req_code_q),
+        .grant_tree_i     (req_tree_q),
+        .grant_last_i     (req_last_q),
+        .grant_col_i      (req_col_q),
+        .grant_step_i     (req_step_q),
+        .stop_o           (ctx_stop[x]),
         .mac_rsp_valid_i  (mac_rsp_valid_i),
         .mac_rsp_i        (mac_rsp_i),
         .tree_valid_i     (tree_valid_i),
@@ -293,18 +331,74 @@ module oyx_wht_factor_pair
   logic mac_sel;
 
   always_comb begin
-    if (mac_lock[0] || mac_lock[1]) begin
-      mac_sel = mac_lock[1];
-    end else if ((mac_valid & mac_chain) != '0) begin
-      mac_sel = pick(mac_valid & mac_chain, older_q);
+    if (op_lock[0] || op_lock[1]) begin
+      mac_sel = op_lock[1];
+    end else if ((op_valid & op_chain) != '0) begin
+      mac_sel = pick(op_valid & op_chain, older_q);
     end else begin
-      mac_sel = pick(mac_valid, older_q);
+      mac_sel = pick(op_valid, older_q);
     end
   end
 
-  assign mac_req_valid_o = (mac_valid != '0) && !clear_i;
-  assign mac_req_o = mac_req[mac_sel];
-  assign mac_ready = (mac_req_valid_o && mac_req_ready_i) ? (Contexts'(1) << mac_sel) : '0;
+  // Form the chosen issue from its context's L store into the request register, a cycle
+  // ahead of the MAC array, so that the store and lane selects end at a flop
+  mac_req_t req_d;
+  mac_req_t req_q;
+  logic req_drop;
+  logic req_load;
+
+  oyx_wht_factor_operands u_operands (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .cross_lanes_i(op_kinds[mac_sel][0]),
+      .cross_tree_i (op_kinds[mac_sel][1]),
+      .product_i    (op_kinds[mac_sel][2]),
+      .square_i     (op_kinds[mac_sel][3]),
+      .forward_i    (op_kinds[mac_sel][4]),
+      .inverse_i    (op_kinds[mac_sel][5]),
+      .m_i          (ctx_m[mac_sel]),
+      .col_i        (op_col[mac_sel]),
+      .step_i       (op_step[mac_sel]),
+      .y_i          (op_y[mac_sel]),
+      .p_word_i     (ctx_pword[mac_sel]),
+      .s_word_i     (ctx_sword[mac_sel]),
+      .widx_i       (ctx_w[mac_sel].idx),
+      .l_store_i    (ctx_lstore[mac_sel]),
+      .req_o        (req_d)
+  );
+
+  // A context that stops for the diagonal rule loses its waiting issue
+  assign req_drop = req_valid_q && ctx_stop[req_ctx_q];
+  assign mac_req_valid_o = req_valid_q && !req_drop && !clear_i;
+  assign mac_req_o = req_q;
+  assign req_load = (!req_valid_q || req_drop || mac_req_ready_i) && (op_valid != '0) && !clear_i;
+  assign op_take = req_load ? (Contexts'(1) << mac_sel) : '0;
+  assign granted = (mac_req_valid_o && mac_req_ready_i) ? (Contexts'(1) << req_ctx_q) : '0;
+  assign op_held = req_valid_q ? (Contexts'(1) << req_ctx_q) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_valid_q <= 1'b0;
+    end else if (clear_i) begin
+      req_valid_q <= 1'b0;
+    end else if (req_load) begin
+      req_valid_q <= 1'b1;
+    end else if (req_drop || (mac_req_valid_o && mac_req_ready_i)) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (req_load) begin
+      req_q <= req_d;
+      req_ctx_q <= mac_sel;
+      req_code_q <= op_code[mac_sel];
+      req_tree_q <= op_tree[mac_sel];
+      req_last_q <= op_last[mac_sel];
+      req_col_q <= op_col[mac_sel];
+      req_step_q <= op_step[mac_sel];
+    end
+  end
 
   // RSQRT, tagged by row and context; a waiting request keeps the port
   logic rsq_sel;
@@ -385,8 +479,13 @@ module oyx_wht_factor_pair
   `OYX_ASSERT_NEVER(ReadWhileIdle, fread_valid_o && idle_o)
   `OYX_ASSERT_NEVER(SumsWhileIdle, (own_lane_rsp || own_tree_rsp) && idle_o)
   `OYX_ASSERT_ONEHOT0(OneExact, ex_ready)
-  `OYX_ASSERT_NEVER(TwoLocks, mac_lock == '1)
-  `OYX_ASSERT(LockedIssues, ((mac_lock & mac_valid) != '0) |-> mac_valid[mac_sel])
+  `OYX_ASSERT_NEVER(TwoLocks, op_lock == '1)
+  `OYX_ASSERT(LockedIssues, ((op_lock & op_valid) != '0) |-> op_valid[mac_sel])
+  `OYX_ASSERT(
+      RequestHeld,
+      (mac_req_valid_o && !mac_req_ready_i && !clear_i) |=> (clear_i || req_drop || (mac_req_valid_o && $stable
+      (mac_req_o))))
+  `OYX_ASSERT_ONEHOT0(OneTake, op_take)
 
   // Own invariants
   `OYX_ASSERT(WriteOwnSlot, w_we_o |-> (w_waddr_o >= wword_addr(ctx_w[w_sel].idx, '0
