@@ -63,16 +63,35 @@ module oyx_wht_factor_ctx
     input  logic                   rsq_rsp_valid_i,
     input  rsq_rsp_t               rsq_rsp_i,
 
-    // MAC array
-    output logic      mac_valid_o,
-    output logic      mac_chain_o,
-    output logic      mac_lock_o,
-    output mac_req_t  mac_req_o,
-    input  logic      mac_ready_i,
-    input  logic      mac_rsp_valid_i,
-    input  mac_rsp_t  mac_rsp_i,
-    input  logic      tree_valid_i,
-    input  tree_rsp_t tree_rsp_i,
+    // Issue and operands, taken into the pair's request register
+    output logic                             op_valid_o,
+    output logic                             op_chain_o,
+    output logic                             op_lock_o,
+    output logic [                      5:0] op_kinds_o,
+    output logic [                      2:0] op_code_o,
+    output logic                             op_tree_o,
+    output logic                             op_last_o,
+    output logic [              IrcDimW-2:0] op_col_o,
+    output logic [              IrcDimW-2:0] op_step_o,
+    output logic [                 RsqW-1:0] op_y_o,
+    output wx_t  [             MacLanes-1:0] pword_o,
+    output wx_t  [             MacLanes-1:0] sword_o,
+    output wx_t  [IrcMaxM*(IrcMaxM-1)/2-1:0] lstore_o,
+    input  logic                             op_take_i,
+    input  logic                             op_held_i,
+
+    // Grant of a taken issue by the MAC array, and the sums
+    input  logic                    grant_i,
+    input  logic      [        2:0] grant_code_i,
+    input  logic                    grant_tree_i,
+    input  logic                    grant_last_i,
+    input  logic      [IrcDimW-2:0] grant_col_i,
+    input  logic      [IrcDimW-2:0] grant_step_i,
+    output logic                    stop_o,
+    input  logic                    mac_rsp_valid_i,
+    input  mac_rsp_t                mac_rsp_i,
+    input  logic                    tree_valid_i,
+    input  tree_rsp_t               tree_rsp_i,
 
     // W store writes
     output logic                  w_valid_o,
@@ -205,6 +224,7 @@ module oyx_wht_factor_ctx
   assign last_row = IdxW'(m_q - 1'b1);
   assign running = (state_q == C_RUN) || (state_q == C_DIAG);
   assign stop = (state_q == C_ABORT);
+  assign stop_o = stop;
 
   // Start reads
   logic meta_sent_q;
@@ -303,12 +323,28 @@ module oyx_wht_factor_ctx
   logic op_last;
   logic issue_free;
 
-  assign op_grant = mac_valid_o && mac_ready_i;
+  assign op_grant = op_valid_o && op_take_i;
   assign op_last = (op_step_q == op_last_q);
   assign issue_free = !op_busy_q || (op_grant && op_last);
-  assign mac_valid_o = op_busy_q && !stop;
-  assign mac_chain_o = op_kind_q inside {OP_PL, OP_PT, OP_L, OP_SQ};
-  assign mac_lock_o = op_busy_q && (op_kind_q == OP_PL) && (op_step_q != '0);
+  assign op_valid_o = op_busy_q && !stop;
+  assign op_chain_o = op_kind_q inside {OP_PL, OP_PT, OP_L, OP_SQ};
+  assign op_lock_o = op_busy_q && (op_kind_q == OP_PL) && (op_step_q != '0);
+  assign op_kinds_o = {
+    op_kind_q == OP_T,
+    op_kind_q == OP_S,
+    op_kind_q == OP_SQ,
+    op_kind_q == OP_L,
+    op_kind_q == OP_PT,
+    op_kind_q == OP_PL
+  };
+  assign op_code_o = op_kind_q;
+  assign op_tree_o = op_kind_q inside {OP_PT, OP_S};
+  assign op_last_o = op_last;
+  assign op_col_o = op_col_q;
+  assign op_step_o = op_step_q;
+  assign op_y_o = y_q[op_col_q];
+  assign pword_o = pword_q;
+  assign sword_o = sword_q;
 
   // Readiness
   logic dispatch_l;
@@ -338,6 +374,10 @@ module oyx_wht_factor_ctx
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       op_busy_q <= 1'b0;
+      op_kind_q <= OP_PL;
+      op_col_q  <= '0;
+      op_step_q <= '0;
+      op_last_q <= '0;
     end else if (clear_i || stop) begin
       op_busy_q <= 1'b0;
     end else begin
@@ -369,28 +409,22 @@ module oyx_wht_factor_ctx
   tag_t lane_tag;
   tag_t tree_tag;
 
-  oyx_wht_factor_operands u_operands (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .cross_lanes_i(op_busy_q && op_kind_q == OP_PL),
-      .cross_tree_i (op_busy_q && op_kind_q == OP_PT),
-      .product_i    (op_busy_q && op_kind_q == OP_L),
-      .square_i     (op_busy_q && op_kind_q == OP_SQ),
-      .forward_i    (op_busy_q && op_kind_q == OP_S),
-      .inverse_i    (op_busy_q && op_kind_q == OP_T),
-      .m_i          (m_q),
-      .col_i        (op_col_q),
-      .step_i       (op_step_q),
-      .y_i          (y_q[op_col_q]),
-      .p_word_i     (pword_q),
-      .s_word_i     (sword_q),
-      .widx_i       (w_q.idx),
-      .req_o        (mac_req_o),
-      .l_we_i       (l_we),
-      .l_col_i      (lane_tag.col),
-      .l_lanes_i    (col_rows_of(lane_tag.col)),
-      .l_word_i     (l_word)
-  );
+  // L store, written a column at a time by the product lanes
+  localparam int unsigned LEntries = IrcMaxM * (IrcMaxM - 1) / 2;
+
+  wx_t [LEntries-1:0] l_q;
+
+  for (genvar i = 1; i < IrcMaxM; i++) begin : gen_row
+    for (genvar k = 0; k < i; k++) begin : gen_col
+      always_ff @(posedge clk_i) begin
+        if (l_we && (i > 32'(lane_tag.col)) && (i < 32'(m_q)) && (lane_tag.col == IdxW'(k))) begin
+          l_q[i*(i-1)/2+k] <= l_word[i];
+        end
+      end
+    end
+  end
+
+  assign lstore_o = l_q;
 
   // Operations in flight: lane sums after MacLatency, tree sums after TreeLatency
   tag_t lane_line_q[ 1:MacLatency];
@@ -399,10 +433,10 @@ module oyx_wht_factor_ctx
   logic push_tree;
 
   assign push.valid = 1'b1;
-  assign push.kind  = op_kind_q;
-  assign push.col   = op_col_q;
-  assign push.step  = op_step_q;
-  assign push_tree  = op_kind_q inside {OP_PT, OP_S};
+  assign push.kind  = op_e'(grant_code_i);
+  assign push.col   = grant_col_i;
+  assign push.step  = grant_step_i;
+  assign push_tree  = grant_tree_i;
 
   // Every tree issue has sums of its own, a per-lane operation only its last
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -421,8 +455,8 @@ module oyx_wht_factor_ctx
         tree_line_q[s] <= '0;
       end
     end else begin
-      lane_line_q[1] <= (op_grant && op_last && !push_tree) ? push : '0;
-      tree_line_q[1] <= (op_grant && push_tree) ? push : '0;
+      lane_line_q[1] <= (grant_i && grant_last_i && !push_tree) ? push : '0;
+      tree_line_q[1] <= (grant_i && push_tree) ? push : '0;
       for (int s = 2; s <= MacLatency; s++) begin
         lane_line_q[s] <= lane_line_q[s-1];
       end
@@ -435,7 +469,7 @@ module oyx_wht_factor_ctx
   logic in_flight;
 
   always_comb begin
-    in_flight = op_busy_q || (ex_open_q != '0) || (rsq_open_q != '0);
+    in_flight = op_busy_q || op_held_i || (ex_open_q != '0) || (rsq_open_q != '0);
     for (int s = 1; s <= MacLatency; s++) begin
       in_flight = in_flight || lane_line_q[s].valid;
     end
@@ -525,11 +559,14 @@ module oyx_wht_factor_ctx
   logic ex_diag_pivot;
   logic ex_square;
   logic ex_sum;
+  logic square_now;
 
   assign ex_first_pivot = (state_q == C_RUN) && !piv0_sent_q;
   assign ex_diag_pivot = (state_q == C_DIAG) && (diag_issue_q < (IdxW + 1)'(m_q));
-  assign ex_square = (state_q == C_RUN) && square_valid_q;
-  assign ex_sum = (state_q == C_RUN) && sum_any && !square_valid_q && u_valid_q[col_q];
+  // The square goes to the exact path as it arrives, or waits behind the other context
+  assign square_now = lane_sums && (lane_tag.kind == OP_SQ);
+  assign ex_square = (state_q == C_RUN) && (square_valid_q || square_now);
+  assign ex_sum = (state_q == C_RUN) && sum_any && !ex_square && u_valid_q[col_q];
   assign ex_valid_o = ex_first_pivot || ex_diag_pivot || ex_square || ex_sum;
 
   always_comb begin
@@ -549,10 +586,10 @@ module oyx_wht_factor_ctx
     end else if (ex_square) begin
       ex_pivot_o = 1'b1;
       ex_use_partial_o = 1'b1;
-      ex_row_o = square_row_q;
-      ex_col_o = square_row_q;
+      ex_row_o = square_valid_q ? square_row_q : lane_tag.col + 1'b1;
+      ex_col_o = ex_row_o;
       ex_value_o = '0;
-      ex_value_o.re = square_q;
+      ex_value_o.re = square_valid_q ? square_q : mac_rsp_i.lane_sums[0].re;
     end else if (sum_pick == '0) begin
       ex_row_o = sum_row0_q;
       ex_col_o = sum_row0_q;
@@ -584,9 +621,15 @@ module oyx_wht_factor_ctx
     end
   end
 
-  assign rsq_valid_o = (rsq_pend_q != '0) && running;
-  assign rsq_row_o = rsq_pick;
-  assign rsq_x_o = f_q[rsq_pick];
+  // A pivot asks in the cycle it arrives when no older row is waiting
+  logic piv_now;
+  logic rsq_direct;
+
+  assign piv_now = piv_valid_i && (piv_ctx_i == Index) && !piv_indefinite_i && running;
+  assign rsq_direct = (rsq_pend_q == '0) && piv_now;
+  assign rsq_valid_o = ((rsq_pend_q != '0) && running) || rsq_direct;
+  assign rsq_row_o = rsq_direct ? piv_row_i : rsq_pick;
+  assign rsq_x_o = rsq_direct ? piv_f_i : f_q[rsq_pick];
   assign rsq_own = rsq_rsp_valid_i && (rsq_rsp_i.client == 2'(RsqClientWht)) &&
       (rsq_rsp_i.tag[0] == Index);
 
@@ -629,6 +672,101 @@ module oyx_wht_factor_ctx
   )) : '0;
   assign row_total = row_acc_q + RowSumW'(w_mag) + RowSumW'(w_mag_low);
 
+  // Loads of the column and row stores
+  logic col0_load;
+  logic row_load;
+  logic signed [31:0] scan_entry;
+
+  assign col0_load  = (state_q == C_RUN) && col_ops && (col_q == '0) && !p_sent_q && u_valid_q[0];
+  assign row_load   = (lane_sums && (lane_tag.kind == OP_T)) || row_zero;
+  assign scan_entry = fread_data_i.data[64*scan_pos_q+:32];
+
+  // Operands and results, kept without reset beside their valid bits
+  always_ff @(posedge clk_i) begin
+    if ((state_q == C_IDLE) && start_i) begin
+      base_q <= start_ptr_i;
+    end
+    if ((state_q == C_META) && scan_data_valid_i) begin
+      slot_q <= fread_data_i.slot;
+    end
+    if (scan_valid_o && scan_ready_i) begin
+      scan_pos_q <= scan_entry_o[1:0];
+    end
+    if ((state_q == C_SCAN) && scan_data_valid_i && ((scan_got_q == '0) || (scan_entry > dmax_q)))
+    begin
+      dmax_q <= scan_entry;
+    end
+    if (state_q == C_SCALE) begin
+      e_q <= EW'((7'd46 - 7'(bit_length(dmax_q))) >> 1);
+    end
+    if (state_q == C_FLOOR) begin
+      if (2 * e_q >= 20) begin
+        fl_q <= FloorW'(dmax_q) << (2 * e_q - 20);
+      end else begin
+        fl_q <= FloorW'(dmax_q >> (20 - 2 * e_q));
+      end
+    end
+    if (rsq_own) begin
+      y_q[rsq_rsp_i.tag[IdxW:1]] <= rsq_rsp_i.y;
+    end
+    if (piv_valid_i && (piv_ctx_i == Index)) begin
+      u_q[piv_row_i] <= piv_u_i;
+      f_q[piv_row_i] <= piv_f_i;
+    end
+    if (res_valid_i && (res_ctx_i == Index)) begin
+      if (res_cross_i) begin
+        pword_q[res_row_i] <= res_word_i;
+      end else begin
+        partial_q <= res_exact_i;
+      end
+    end
+
+    // Column sums: zero for column 0, from the lanes or from the tree
+    if (col0_load) begin
+      sum_q <= '0;
+      sum_row0_q <= IdxW'(1);
+    end
+    if (lane_sums && (lane_tag.kind == OP_PL)) begin
+      for (int r = 0; r < IrcMaxM; r++) begin
+        if (col_rows_of(lane_tag.col) [r] || r == 0) begin
+          sum_q[r] <= mac_rsp_i.lane_sums[r];
+        end
+      end
+      sum_row0_q <= lane_tag.col + 1'b1;
+    end
+    if (tree_sums && (tree_tag.kind == OP_PT)) begin
+      sum_q[slot_lo[IdxW-1:0]] <= tree_rsp_i.lo;
+      if (item_hi_valid) begin
+        sum_q[slot_hi[IdxW-1:0]] <= tree_rsp_i.hi;
+      end
+      if (item_lo == '0) begin
+        sum_row0_q <= tree_tag.col + 1'b1;
+      end
+    end
+    if (lane_sums && (lane_tag.kind == OP_SQ)) begin
+      square_q <= mac_rsp_i.lane_sums[0].re;
+      square_row_q <= lane_tag.col + 1'b1;
+    end
+
+    // S of the row, then the row as written
+    if (tree_sums && (tree_tag.kind == OP_S)) begin
+      sword_q[tree_tag.step] <= s_high;
+      if (tree_low) begin
+        sword_q[tree_mirror[IdxW-1:0]] <= s_low;
+      end
+    end
+    if (row_load) begin
+      for (int j = 0; j < IrcMaxM; j++) begin
+        if (row_zero || IdxW'(j) >= srow_q) begin
+          row_q[j] <= '0;
+        end else begin
+          row_q[j] <= lane_word[j];
+        end
+      end
+      row_q[srow_q].re <= diag_word(y_q[srow_q], u_q[srow_q]);
+    end
+  end
+
   // Control
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -653,6 +791,7 @@ module oyx_wht_factor_ctx
       w_q <= '0;
       m_q <= '0;
       wsum_q <= '0;
+      start_run();
     end else if (clear_i) begin
       state_q <= C_IDLE;
       meta_sent_q <= 1'b0;
@@ -675,17 +814,17 @@ module oyx_wht_factor_ctx
       w_q <= '0;
       m_q <= '0;
       wsum_q <= '0;
+      start_run();
     end else begin
       // Exact path and RSQRT round trips
       ex_open_q <= ex_open_q + (IdxW + 1)'(ex_valid_o && ex_ready_i) -
           (IdxW + 1)'(res_valid_i && (res_ctx_i == Index)) -
           (IdxW + 1)'(piv_valid_i && (piv_ctx_i == Index));
       rsq_open_q <= rsq_open_q + (IdxW + 1)'(rsq_valid_o && rsq_ready_i) - (IdxW + 1)'(rsq_own);
-      if (rsq_valid_o && rsq_ready_i) begin
+      if (rsq_valid_o && rsq_ready_i && !rsq_direct) begin
         rsq_pend_q[rsq_pick] <= 1'b0;
       end
       if (rsq_own) begin
-        y_q[rsq_rsp_i.tag[IdxW:1]] <= rsq_rsp_i.y;
         y_valid_q[rsq_rsp_i.tag[IdxW:1]] <= 1'b1;
       end
 
@@ -703,10 +842,8 @@ module oyx_wht_factor_ctx
       end
       if (res_valid_i && (res_ctx_i == Index) && !stop) begin
         if (res_cross_i) begin
-          pword_q[res_row_i] <= res_word_i;
           pword_valid_q[res_row_i] <= 1'b1;
         end else begin
-          partial_q <= res_exact_i;
           partial_valid_q <= 1'b1;
         end
       end
@@ -714,10 +851,10 @@ module oyx_wht_factor_ctx
         if (piv_indefinite_i) begin
           state_q <= C_ABORT;
         end else begin
-          u_q[piv_row_i] <= piv_u_i;
-          f_q[piv_row_i] <= piv_f_i;
           u_valid_q[piv_row_i] <= 1'b1;
-          rsq_pend_q[piv_row_i] <= 1'b1;
+          if (!(rsq_direct && rsq_ready_i)) begin
+            rsq_pend_q[piv_row_i] <= 1'b1;
+          end
           if (piv_floored_i && !diag_rule_q) begin
             floored_q <= 1'b1;
           end
@@ -725,35 +862,20 @@ module oyx_wht_factor_ctx
       end
 
       // Column sums: zero for column 0, from the lanes or from the tree
-      if ((state_q == C_RUN) && col_ops && (col_q == '0) && !p_sent_q && u_valid_q[0]) begin
+      if (col0_load) begin
         p_sent_q <= 1'b1;
         sum_valid_q <= col_rows | IrcMaxM'(1);
-        for (int r = 0; r < IrcMaxM; r++) begin
-          sum_q[r] <= '0;
-        end
-        sum_row0_q <= IdxW'(1);
       end
       if (dispatch_p) begin
         p_sent_q <= 1'b1;
       end
       if (lane_sums && (lane_tag.kind == OP_PL)) begin
-        for (int r = 0; r < IrcMaxM; r++) begin
-          if (col_rows_of(lane_tag.col) [r] || r == 0) begin
-            sum_q[r] <= mac_rsp_i.lane_sums[r];
-            sum_valid_q[r] <= 1'b1;
-          end
-        end
-        sum_row0_q <= lane_tag.col + 1'b1;
+        sum_valid_q <= sum_valid_q | col_rows_of(lane_tag.col) | IrcMaxM'(1);
       end
       if (tree_sums && (tree_tag.kind == OP_PT)) begin
-        sum_q[slot_lo[IdxW-1:0]] <= tree_rsp_i.lo;
         sum_valid_q[slot_lo[IdxW-1:0]] <= 1'b1;
         if (item_hi_valid) begin
-          sum_q[slot_hi[IdxW-1:0]] <= tree_rsp_i.hi;
           sum_valid_q[slot_hi[IdxW-1:0]] <= 1'b1;
-        end
-        if (item_lo == '0) begin
-          sum_row0_q <= tree_tag.col + 1'b1;
         end
       end
 
@@ -768,10 +890,8 @@ module oyx_wht_factor_ctx
       if (dispatch_sq) begin
         sq_sent_q <= 1'b1;
       end
-      if (lane_sums && (lane_tag.kind == OP_SQ)) begin
-        square_q <= mac_rsp_i.lane_sums[0].re;
+      if (square_now && !(ex_valid_o && ex_ready_i)) begin
         square_valid_q <= 1'b1;
-        square_row_q <= lane_tag.col + 1'b1;
       end
       if ((state_q == C_RUN) && col_ops && sq_sent_q && l_done_q) begin
         col_q <= col_q + 1'b1;
@@ -789,23 +909,11 @@ module oyx_wht_factor_ctx
       end
       if (tree_sums && (tree_tag.kind == OP_S)) begin
         s_back_q <= s_back_q + 1'b1;
-        sword_q[tree_tag.step] <= s_high;
-        if (tree_low) begin
-          sword_q[tree_mirror[IdxW-1:0]] <= s_low;
-        end
       end
       if (dispatch_t) begin
         t_sent_q <= 1'b1;
       end
-      if ((lane_sums && (lane_tag.kind == OP_T)) || row_zero) begin
-        for (int j = 0; j < IrcMaxM; j++) begin
-          if (row_zero || IdxW'(j) >= srow_q) begin
-            row_q[j] <= '0;
-          end else begin
-            row_q[j] <= lane_word[j];
-          end
-        end
-        row_q[srow_q].re <= diag_word(y_q[srow_q], u_q[srow_q]);
+      if (row_load) begin
         w_active_q <= 1'b1;
         wrow_q <= srow_q;
         w_word_q <= '0;
@@ -836,7 +944,6 @@ module oyx_wht_factor_ctx
       unique case (state_q)
         C_IDLE: begin
           if (start_i) begin
-            base_q <= start_ptr_i;
             meta_sent_q <= 1'b0;
             state_q <= C_META;
           end
@@ -846,7 +953,6 @@ module oyx_wht_factor_ctx
             meta_sent_q <= 1'b1;
           end
           if (scan_data_valid_i) begin
-            slot_q <= fread_data_i.slot;
             w_q <= fread_data_i.w;
             killed_q <= fread_data_i.killed;
             m_q <= IrcDimW'(shape_i[fread_data_i.slot].m);
@@ -863,14 +969,8 @@ module oyx_wht_factor_ctx
         C_SCAN: begin
           if (scan_valid_o && scan_ready_i) begin
             scan_issue_q <= scan_issue_q + 1'b1;
-            scan_pos_q   <= scan_entry_o[1:0];
           end
           if (scan_data_valid_i) begin
-            logic signed [31:0] rd;
-            rd = fread_data_i.data[64*scan_pos_q+:32];
-            if (scan_got_q == '0 || rd > dmax_q) begin
-              dmax_q <= rd;
-            end
             scan_got_q <= scan_got_q + 1'b1;
             if (scan_got_q == last_row) begin
               state_q <= C_SCALE;
@@ -878,15 +978,9 @@ module oyx_wht_factor_ctx
           end
         end
         C_SCALE: begin
-          e_q <= EW'((7'd46 - 7'(bit_length(dmax_q))) >> 1);
           state_q <= (dmax_q <= 0) ? C_FINISH : C_FLOOR;
         end
         C_FLOOR: begin
-          if (2 * e_q >= 20) begin
-            fl_q <= FloorW'(dmax_q) << (2 * e_q - 20);
-          end else begin
-            fl_q <= FloorW'(dmax_q >> (20 - 2 * e_q));
-          end
           mode_q <= MODE_CHOLESKY;
           start_run();
           state_q <= C_RUN;
@@ -944,8 +1038,12 @@ module oyx_wht_factor_ctx
     s_back_q <= '0;
     t_sent_q <= 1'b0;
     w_active_q <= 1'b0;
+    wrow_q <= '0;
+    w_word_q <= '0;
     rows_done_q <= 1'b0;
     row_acc_q <= '0;
+    scan_issue_q <= '0;
+    scan_got_q <= '0;
   endtask
 
   // Outcome
@@ -971,12 +1069,11 @@ module oyx_wht_factor_ctx
   assign own_lane_rsp = mac_rsp_valid_i && (mac_rsp_i.client == 2'(ClientFactor));
   assign own_tree_rsp = tree_valid_i && (tree_rsp_i.client == 2'(ClientFactor));
   assign unused = ^{rsq_rsp_i, mac_rsp_i.client, tree_rsp_i.client, fread_data_i, res_exact_i,
-                   lane_tag.step, slot_lo[IdxW], slot_hi[IdxW]};
+                   lane_tag.step, slot_lo[IdxW], slot_hi[IdxW], l_word[0]};
 
   // Handshakes
-  `OYX_ASSERT(IssueHeld,
-              (mac_valid_o && !mac_ready_i && !clear_i) |=> (stop || (mac_valid_o && $stable
-              ({op_kind_q, op_col_q, op_step_q}))))
+  `OYX_ASSERT(IssueHeld, (op_valid_o && !op_take_i && !clear_i) |=> (stop || (op_valid_o && $stable
+                         ({op_kind_q, op_col_q, op_step_q}))))
   `OYX_ASSERT(LaneSumsOnTag, lane_tag.valid |-> own_lane_rsp)
   `OYX_ASSERT(TreeSumsOnTag, tree_tag.valid |-> own_tree_rsp)
   `OYX_ASSERT_NEVER(RsqAnswerUnasked, rsq_own && (rsq_open_q == '0))

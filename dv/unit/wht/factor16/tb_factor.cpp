@@ -19,16 +19,16 @@ namespace {
 
 constexpr int kMaxM = 16;
 constexpr int kNumSlots = 4;
-constexpr int kWSlots = 8;
+constexpr int kWSlots = 6;
 constexpr int kWordsPerSlot = kMaxM / 2 + 1;
 constexpr int kStageBeats = 164;
 constexpr uint64_t kHangCycles = 20000;
 
-enum Kind { kPsd, kLowRank, kRankOne, kIndefinite, kNegativeDiag, kZero, kSmall, kKinds };
+enum Kind { kPsd, kLowRank, kRankOne, kIndefinite, kNegativeDiag, kZero, kSmall, kWild, kKinds };
 
 const char* kind_name(int kind) {
   static const char* names[] = {"psd", "low-rank", "rank-one", "indefinite",
-                                "negative-diagonal", "zero", "small"};
+                                "negative-diagonal", "zero", "small", "wild"};
   return names[kind];
 }
 
@@ -56,6 +56,18 @@ oyx::Mat make_cov(std::mt19937_64& rng, int m, int kind) {
   std::normal_distribution<double> normal(0.0, 1.0);
   oyx::Mat r(m, std::vector<oyx::Cplx>(m, oyx::Cplx{0, 0}));
   if (kind == kZero) {
+    return r;
+  }
+  // Full-range parts with a small diagonal, which saturate L and W and clamp scaled entries
+  if (kind == kWild) {
+    std::uniform_int_distribution<int64_t> part(-2147483648LL, 2147483647LL);
+    std::uniform_int_distribution<int64_t> small(1, 64);
+    for (int i = 0; i < m; ++i) {
+      for (int j = 0; j < i; ++j) {
+        r[i][j] = oyx::Cplx{part(rng), part(rng)};
+      }
+      r[i][i] = oyx::Cplx{(rng() % 4) ? small(rng) : part(rng) & 0x7fffffff, 0};
+    }
     return r;
   }
   int rank = m + 2;
@@ -233,6 +245,9 @@ class Harness {
   // Check the outputs of this cycle
   void observe() {
     top_->eval();
+    if (top_->w_write_o) {
+      ++words_[top_->w_write_slot_o];
+    }
     if (top_->factor_issue_o) {
       ++issues_;
       tree_issues_ += top_->tree_issue_o;
@@ -276,8 +291,24 @@ class Harness {
         }
       }
     }
+    if (!item->killed && item->w_valid && item->expected.mode == oyx::kWhtCholesky) {
+      int expected = 0;
+      for (int i = 0; i < item->m; ++i) {
+        expected += std::min(i, item->m / 2) + 1;
+      }
+      if (words_[item->widx] != expected) {
+        std::printf("factor16: FAIL %d W word writes at M = %d, expected %d\n", words_[item->widx],
+                    item->m, expected);
+        ok_ = false;
+      }
+    }
+    if (item->w_valid) {
+      words_[item->widx] = 0;
+    }
     if (!item->killed && item->w_valid) {
       ++checked_[item->kind];
+      ++modes_[item->expected.mode];
+      floored_ += (item->expected.mode == oyx::kWhtCholesky && item->expected.floored) ? 1 : 0;
       cycles_sum_ += cycle_ - item->taken;
       ++cycles_count_;
       if (item->expected.mode == oyx::kWhtCholesky && single_) {
@@ -330,6 +361,7 @@ class Harness {
         top_->clear_i = 0;
         std::printf("factor16: cleared with %zu items in flight\n", placed_.size());
         placed_.clear();
+        std::fill(std::begin(words_), std::end(words_), 0);
         clear_at_ = 0;
         ++clears_;
         continue;
@@ -371,6 +403,8 @@ class Harness {
 
   std::mt19937_64& rng() { return rng_; }
   int clears() const { return clears_; }
+  const int* modes() const { return modes_; }
+  int floored() const { return floored_; }
   void single(bool value) { single_ = value; }
   const int* checked() const { return checked_; }
   double mean_cycles() const { return cycles_count_ ? double(cycles_sum_) / cycles_count_ : 0; }
@@ -392,6 +426,9 @@ class Harness {
   int tree_issues_ = 0;
   uint64_t idle_since_ = 0;
   std::deque<Item*> placed_;
+  int words_[kWSlots] = {};
+  int modes_[3] = {};
+  int floored_ = 0;
   int checked_[kKinds] = {};
   uint64_t cycles_sum_ = 0;
   uint64_t cycles_count_ = 0;
@@ -470,6 +507,9 @@ int main(int argc, char** argv) {
   for (int k = 0; k < kKinds; ++k) {
     std::printf("factor16: checked %d %s PRBs\n", checked[k], kind_name(k));
   }
+  std::printf("factor16: %d ZERO, %d CHOLESKY (%d floored) and %d DIAGONAL outcomes\n",
+              harness.modes()[oyx::kWhtZero], harness.modes()[oyx::kWhtCholesky],
+              harness.floored(), harness.modes()[oyx::kWhtDiagonal]);
   std::printf("factor16: %d clears in flight\n", harness.clears());
   std::printf("factor16: mean cycles from item to outcome %.0f\n", harness.mean_cycles());
   std::printf("factor16: %s (seed %llu)\n", ok ? "PASS" : "FAIL",
