@@ -108,7 +108,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,681 cycles, QR engine 99.1%, equalizer 97.9% | test (tb_rx16/perf_slot_8x8_rx16) |
 | 16-antenna build: INTERP slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,548 cycles, QR engine 99.2%, equalizer 97.9% | test (tb_rx16/perf_slot_interp_8x8_rx16) |
 | 16-antenna build: IRC slot job at 8 x 8 | at most 184,000 cycles, busy reported | 161,346 cycles, QR engine 93.7%, equalizer 97.5% | test (tb_rx16/perf_slot_irc_8x8_rx16) |
-| 16-antenna build with OYX_IRC16: IRC slot job at 16 x 8 | at most 184,000 cycles | 161,718 cycles, QR engine 98.7%, equalizer 97.2% | `make -C dv/tb test RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt` (perf_slot_rx16_irc) |
+| 16-antenna build with OYX_IRC16: IRC slot job at 16 x 8 | at most 184,000 cycles | 161,786 cycles, QR engine 98.7%, equalizer 97.2% | `make -C dv/tb test RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt` (perf_slot_rx16_irc) |
 | 16-antenna build with OYX_IRC16: MAC issues per 16 x 8 PRB (fold per row, whitening per task, factor) | 9, 72 and 200, 488 per PRB | 9, 72 and 200, 488 per PRB | test (unit/wht.IRC16=1) |
 | 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 314 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
 | 16-antenna build: QR pair at 16 x 8 | at most 640 cycles | 496 cycles | test (unit/qrd.RX16=1) |
