@@ -356,10 +356,19 @@ class Harness {
       }
       drive_noise();
       if (clear_at_ != 0 && cycle_ >= clear_at_ && waiting.empty()) {
-        top_->clear_i = 1;
-        tick();
-        top_->clear_i = 0;
-        std::printf("factor16: cleared with %zu items in flight\n", placed_.size());
+        // Every other time the whole unit is reset instead, for two cycles
+        if (clears_ % 2 == 0) {
+          top_->clear_i = 1;
+          tick();
+          top_->clear_i = 0;
+        } else {
+          top_->rst_ni = 0;
+          tick();
+          tick();
+          top_->rst_ni = 1;
+        }
+        std::printf("factor16: %s with %zu items in flight\n",
+                    clears_ % 2 == 0 ? "cleared" : "reset", placed_.size());
         placed_.clear();
         std::fill(std::begin(words_), std::end(words_), 0);
         clear_at_ = 0;
@@ -510,7 +519,7 @@ int main(int argc, char** argv) {
   std::printf("factor16: %d ZERO, %d CHOLESKY (%d floored) and %d DIAGONAL outcomes\n",
               harness.modes()[oyx::kWhtZero], harness.modes()[oyx::kWhtCholesky],
               harness.floored(), harness.modes()[oyx::kWhtDiagonal]);
-  std::printf("factor16: %d clears in flight\n", harness.clears());
+  std::printf("factor16: %d clears and resets in flight\n", harness.clears());
   std::printf("factor16: mean cycles from item to outcome %.0f\n", harness.mean_cycles());
   std::printf("factor16: %s (seed %llu)\n", ok ? "PASS" : "FAIL",
               static_cast<unsigned long long>(seed));
