@@ -103,13 +103,49 @@ module oyx_wht_factor_operands
     end
   end
 
+  // Shift a row across the lanes by up to MacLanes - 1, in log steps
+  function automatic wx_t [MacLanes-1:0] lanes_down(wx_t [MacLanes-1:0] row, logic [IdxW:0] amount);
+    lanes_down = row;
+    for (int b = 0; b < IdxW; b++) begin
+      if (amount[b]) begin
+        for (int l = 0; l < MacLanes; l++) begin
+          lanes_down[l] = (l + (1 << b) < MacLanes) ? lanes_down[l+(1<<b)] : '0;
+        end
+      end
+    end
+  endfunction
+
+  function automatic wx_t [MacLanes-1:0] lanes_up(wx_t [MacLanes-1:0] row, logic [IdxW-1:0] amount);
+    lanes_up = row;
+    for (int b = 0; b < IdxW; b++) begin
+      if (amount[b]) begin
+        for (int l = MacLanes - 1; l >= 0; l--) begin
+          lanes_up[l] = (l >= (1 << b)) ? lanes_up[l-(1<<b)] : '0;
+        end
+      end
+    end
+  endfunction
+
+  // Row A at the lane's own column, or at column l + M - p below word p's split, or one
+  // entry for every lane; row B and row D shifted up by c, and row D at column k
+  wx_t [MacLanes-1:0] a_down;
+  wx_t [MacLanes-1:0] b_up;
+  wx_t [MacLanes-1:0] d_up;
+  wx_t a_one;
+  wx_t d_one;
+
+  assign a_down = lanes_down(l_row_a, word_mirror);
+  assign b_up   = lanes_up(l_row_b, col_i);
+  assign d_up   = lanes_up(l_row_d, col_i);
+  assign a_one  = l_row_a[square_i?col_i : step_i];
+  assign d_one  = l_row_d[step_i];
+
   logic [MacLanes-1:0] lanes;
   logic [MacLanes-1:0] from_own;
   logic [MacLanes-1:0] from_b;
   logic [MacLanes-1:0] coef_a;
-  logic [MacLanes-1:0][IdxW-1:0] index_a;
-  logic [MacLanes-1:0][IdxW-1:0] index_b;
-  logic [MacLanes-1:0][IdxW-1:0] index_d;
+  logic [MacLanes-1:0] a_shifted;
+  logic [MacLanes-1:0] d_shifted;
 
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
@@ -121,9 +157,8 @@ module oyx_wht_factor_operands
       from_own[l] = 1'b0;
       from_b[l] = 1'b0;
       coef_a[l] = 1'b0;
-      index_a[l] = step_i;
-      index_b[l] = IdxW'(lane - (IdxW + 1)'(col_i));
-      index_d[l] = step_i;
+      a_shifted[l] = 1'b0;
+      d_shifted[l] = 1'b0;
       if (cross_lanes_i) begin
         // Lane i holds row i against row c, lane 0 the partial pivot of row c + 1
         lanes[l] = (l == 0) ? (c1 < (IdxW + 1)'(m_i)) :
@@ -132,30 +167,26 @@ module oyx_wht_factor_operands
         coef_a[l] = (l == 0);
       end else if (cross_tree_i) begin
         // Lanes are k, for item 2q below the split and item 2q + 1 from it
-        index_a[l] = IdxW'(l);
         if (lane < (IdxW + 1)'(col_i)) begin
-          lanes[l]   = 1'b1;
-          coef_a[l]  = (item_first == '0);
-          index_d[l] = IdxW'(l);
+          lanes[l]  = 1'b1;
+          coef_a[l] = (item_first == '0);
         end else if (two_items && (lane < {col_i, 1'b0})) begin
-          lanes[l]   = (IrcDimW'(item_first + 1'b1) < items);
-          from_b[l]  = 1'b1;
-          index_d[l] = index_b[l];
+          lanes[l] = (IrcDimW'(item_first + 1'b1) < items);
+          from_b[l] = 1'b1;
+          d_shifted[l] = 1'b1;
         end
       end else if (square_i) begin
-        lanes[l]   = (l == 0);
-        coef_a[l]  = 1'b1;
-        index_a[l] = col_i;
+        lanes[l]  = (l == 0);
+        coef_a[l] = 1'b1;
       end else if (forward_i) begin
         // Column p from lane p up, column M - p below it (the fold's map)
         if (lane >= (IdxW + 1)'(step_i)) begin
-          k = lane;
           lanes[l] = (lane < (IdxW + 1)'(col_i));
         end else begin
           k = lane + word_mirror;
           lanes[l] = (word_mirror > (IdxW + 1)'(step_i)) && (k < (IdxW + 1)'(col_i));
+          a_shifted[l] = 1'b1;
         end
-        index_a[l] = k[IdxW-1:0];
       end else if (product_i) begin
         lanes[l] = (lane > (IdxW + 1)'(col_i)) && (lane < (IdxW + 1)'(m_i));
       end else if (inverse_i) begin
@@ -170,15 +201,25 @@ module oyx_wht_factor_operands
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
       wx_t entry_a;
-      entry_a = l_row_a[index_a[l]];
+      wx_t entry_d;
+      if (cross_lanes_i || square_i) begin
+        entry_a = a_one;
+      end else begin
+        entry_a = a_shifted[l] ? a_down[l] : l_row_a[l];
+      end
+      if (cross_lanes_i) begin
+        entry_d = d_one;
+      end else begin
+        entry_d = d_shifted[l] ? d_up[l] : l_row_d[l];
+      end
       if (from_own[l]) begin
         sample_l[l] = l_own[l];
       end else if (from_b[l]) begin
-        sample_l[l] = l_row_b[index_b[l]];
+        sample_l[l] = b_up[l];
       end else begin
         sample_l[l] = entry_a;
       end
-      coef_l[l] = coef_a[l] ? entry_a : l_row_d[index_d[l]];
+      coef_l[l] = coef_a[l] ? entry_a : entry_d;
     end
   end
 
