@@ -268,7 +268,8 @@ module oyx_wht_factor_ctx
   logic [IdxW:0] s_word_q;
   logic [IdxW:0] s_back_q;
   logic t_sent_q;
-  wx_t [IrcMaxM-1:0] sword_q;
+  // S' of row srow and the words of row wrow share one store: S of row i + 1 for word p
+  // overwrites entries p and M - p only after row i has written word p
   wx_t [IrcMaxM-1:0] row_q;
   logic w_active_q;
   logic [IdxW-1:0] wrow_q;
@@ -344,7 +345,7 @@ module oyx_wht_factor_ctx
   assign op_step_o = op_step_q;
   assign op_y_o = y_q[op_col_q];
   assign pword_o = pword_q;
-  assign sword_o = sword_q;
+  assign sword_o = row_q;
 
   // Readiness
   logic dispatch_l;
@@ -750,9 +751,9 @@ module oyx_wht_factor_ctx
 
     // S of the row, then the row as written
     if (tree_sums && (tree_tag.kind == OP_S)) begin
-      sword_q[tree_tag.step] <= s_high;
+      row_q[tree_tag.step] <= s_high;
       if (tree_low) begin
-        sword_q[tree_mirror[IdxW-1:0]] <= s_low;
+        row_q[tree_mirror[IdxW-1:0]] <= s_low;
       end
     end
     if (row_load) begin
@@ -1093,6 +1094,8 @@ module oyx_wht_factor_ctx
                         ({w_waddr_o, w_wmask_o}))))
   `OYX_ASSERT(SumsBeforeTheirRow,
               (tree_sums && (tree_tag.kind == OP_S)) |-> (tree_tag.col == srow_q) && !t_sent_q)
+  `OYX_ASSERT(SAfterItsWord,
+              (tree_sums && (tree_tag.kind == OP_S) && w_active_q) |-> (w_word_q > tree_tag.step))
   `OYX_ASSERT_NEVER(RowOverwritten, lane_sums && (lane_tag.kind == OP_T) && w_active_q)
   `OYX_ASSERT_NEVER(PivotTwice,
                     piv_valid_i && (piv_ctx_i == Index) && !stop && u_valid_q[piv_row_i])
