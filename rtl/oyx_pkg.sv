@@ -308,12 +308,19 @@ package oyx_pkg;
     BANK_EQ_READING = 2'd3
   } bank_state_e;
 
-  // Largest M of an IRC job, which the whitening unit is built for
+  // Largest M of an IRC job, which the whitening unit is built for. IRC past 8
+  // antennas is built only with OYX_IRC16 defined, until the 16-antenna whitening unit
+  // is released.
+`ifdef OYX_IRC16
+  localparam int unsigned IrcMaxM = MaxM;
+`else
   localparam int unsigned IrcMaxM = 8;
+`endif
 
   // Whitening store of IRC jobs, one W slot per PRB between its factor and its
-  // last fold
-  localparam int unsigned NumWSlots = 8;
+  // last fold. The whitening unit of IRC past 8 antennas runs four pairs ahead and
+  // holds six.
+  localparam int unsigned NumWSlots = (IrcMaxM > 8) ? 6 : 8;
   localparam int unsigned WSlotW = $clog2(NumWSlots);
   typedef logic [WSlotW-1:0] wslot_t;
 
@@ -323,9 +330,14 @@ package oyx_pkg;
     wslot_t idx;
   } wref_t;
 
-  // Whitening staging ring. IRC keeps the 36 beats of the 8-antenna build, and the
-  // ring holds at least a pair of MaxM x MaxN MMSE tasks with their noise beats
-  localparam int unsigned WhtIrcStageBeats = 36;
+  // Whitening staging ring. With one factor in flight IRC needs 36 beats. The unit of
+  // IRC past 8 antennas holds the two tasks at the head and two PRBs (covariance and
+  // two tasks each) for its two factor contexts, 164 beats at 16 antennas. The ring
+  // also holds at least a pair of MaxM x MaxN MMSE tasks with their noise beats.
+  localparam int unsigned WhtHBeats = IrcMaxM * MaxN / SamplesPerBeat;
+  localparam int unsigned WhtCovBeats = (IrcMaxM * (IrcMaxM + 1) + 7) / 8;
+  localparam int unsigned WhtIrcStageBeats =
+      (IrcMaxM > 8) ? 2 * WhtHBeats + 2 * (WhtCovBeats + 2 * WhtHBeats) : 36;
   localparam int unsigned WhtPairBeats = 2 * (MaxM * MaxN / SamplesPerBeat + 1);
   localparam int unsigned WhtStageBeats =
       (WhtPairBeats > WhtIrcStageBeats) ? WhtPairBeats : WhtIrcStageBeats;
