@@ -10,7 +10,7 @@ LINT_WAIVERS := rtl/oyx_lint.vlt
 FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh rtl/macros/*.sv)
 
 # Unit testbenches, each in dv/unit/<name> with its own Makefile and a test target
-UNIT_TBS := dma qrd wht wht_stage
+UNIT_TBS := dma qrd wht wht_stage wht/factor16
 
 # Top-level tests, one per line of dv/tb/tests.txt, run through dv/tb/Makefile
 TOP_TESTS := dv/tb/tests.txt
@@ -29,7 +29,11 @@ REDUCED_ARGS := +cycle_scale=2
 # Top-level tests of the 16-antenna build
 RX16_TESTS := dv/tb/tests_rx16.txt
 
-export RX16_TESTS UNIT_TBS TOP_TESTS REDUCED_UNITS REDUCED_TESTS REDUCED_PARAMS REDUCED_ARGS
+# Top-level tests of the 16-antenna build with the whitening unit of 16 antennas
+# (OYX_IRC16)
+IRC16_TESTS := dv/tb/tests_rx16_irc.txt
+
+export RX16_TESTS IRC16_TESTS UNIT_TBS TOP_TESTS REDUCED_UNITS REDUCED_TESTS REDUCED_PARAMS REDUCED_ARGS
 
 .PHONY: ci lint elab format test coverage coverage-rx16 formal mutants synth pnr model accuracy ranges corners
 
