@@ -19,6 +19,11 @@ export VERILOG_FILES = $(addprefix $(OYX_ROOT)/,$(OYX_SOURCES))
 export VERILOG_INCLUDE_DIRS = $(OYX_ROOT)/rtl
 export SDC_FILE = $(OYX_ROOT)/syn/constraint.sdc
 
+# 16-antenna build, read by oyx_pkg alone
+ifeq ($(OYX_RX16),1)
+export VERILOG_DEFINES = -D OYX_RX16
+endif
+
 # Reduced sizes for layout
 # The full QR engine and equalizer are too large to route in the memory of one
 # machine, so make pnr (OYX_LAYOUT=1, in its own work folder) lays them out

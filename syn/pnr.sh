@@ -4,7 +4,14 @@ set -euo pipefail
 
 cd "$(dirname "$0")/.."
 root=$(pwd)
-work=$root/build/pnr
+
+# Pick the build, each in its own work folder
+if [ "${RX16:-0}" = 1 ]; then
+  folder=build/pnr_rx16
+else
+  folder=build/pnr
+fi
+work=$root/$folder
 max_cells=${PNR_MAX_CELLS:-40000}
 # oyx_qrd, oyx_eq and oyx_wht are laid out in the parts of syn/config.mk
 units=${PNR_UNITS:-"oyx_regs oyx_job oyx_dma oyx_aug oyx_rsqrt oyx_qrd_rest oyx_qrd_lane oyx_filt
@@ -51,7 +58,8 @@ mkdir -p "$work"
 
 # Run one flow at a time, because a routed unit can take most of the memory
 flow=(make --no-print-directory -f "$FLOW_HOME/Makefile"
-  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${PNR_CORES:-2}" TMPDIR=/tmp OYX_LAYOUT=1)
+  DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$work" NUM_CORES="${PNR_CORES:-2}" TMPDIR=/tmp OYX_LAYOUT=1 \
+  OYX_RX16="${RX16:-0}")
 timed=(/usr/bin/time -f "peak memory %M kB, %e s")
 
 failed=""
@@ -59,7 +67,7 @@ for unit in $units; do
   log=$work/pnr_$unit.log
   : >"$log"
   rm -f "$work/logs/asap7/$unit/base/pnr_report.log"
-  echo "pnr: $unit, log in build/pnr/pnr_$unit.log"
+  echo "pnr: $unit, log in $folder/pnr_$unit.log"
 
   # Synthesize and check the size
   echo "pnr: $unit synth"
