@@ -52,6 +52,7 @@ lint:
 	@$(MAKE) --no-print-directory format
 	@echo "lint: PASS"
 
+# Elaborate the 8-antenna build, or the 16-antenna build with RX16=1
 elab:
 	scripts/elab
 
