@@ -18,7 +18,11 @@ Running the flow
 
 Both scripts need the OpenROAD flow scripts in ``$FLOW_HOME`` and work in
 ``build/syn`` and ``build/pnr``. Each step writes its log there and prints
-its peak memory and run time.
+its peak memory and run time. Add ``RX16=1`` to any of the commands below to
+run the 16-antenna build instead. The flow then reads the RTL with
+``OYX_RX16`` defined and works in ``build/syn_rx16`` and ``build/pnr_rx16``,
+so the results of both builds are kept side by side. ``make gl-test`` and
+``make gl-reset`` read the netlist of the 8-antenna build only.
 
 .. list-table::
    :header-rows: 1
@@ -32,6 +36,8 @@ its peak memory and run time.
    * - ``SYNTH_UNIT=oyx_eq make synth``
      - The same for one unit alone, with the port budgets of the SDC on its
        own ports
+   * - ``RX16=1 make synth``
+     - The same for the whole 16-antenna build
    * - ``make pnr``
      - Synthesizes, places, routes and checks every unit and part of
        ``syn/pnr.sh`` one after the other, then prints the table of results

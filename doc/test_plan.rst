@@ -30,7 +30,8 @@ Running the plan
        SYNTHESIS defined), and the Verible format check
    * - ``make elab``
      - Yosys reads the whole design and fails on a latch, a combinational
-       loop, a conflicting driver or an undriven wire
+       loop, a conflicting driver or an undriven wire. ``make elab RX16=1``
+       does the same for the 16-antenna build, and CI runs both
    * - ``make test``
      - The unit testbenches in ``dv/unit/dma``, ``dv/unit/qrd`` and
        ``dv/unit/wht``, every
