@@ -128,22 +128,25 @@ its slack estimates the logic alone.
 Synthesis
 ---------
 
-The whole block synthesized flat by ``make synth`` on commit 37b5a84, the
-release 1.2 RTL with the job-context views of each unit, the killed-job IQ
-assertion and the interpolation stage in one loop, has 598,128 standard
-cells on 76,622 um2 and 69 register file macros on 10,589 um2, 87,211 um2 in
-all. Its worst setup slack at WC before placement is +183 ps (an equalizer
-product into its accumulator), and no endpoint fails. Synthesis took 74
-minutes with a peak of 2.5 GB, on a machine shared with six layouts. The
-16-antenna work that followed changes the 8-antenna build only through
-generate branches and widths derived from MaxM. For each changed unit a
-Yosys synthesis without ABC gave the same gate counts by type before and
-after, and oyx_dma, oyx_job and oyx_aug were proven equivalent by Yosys
-(equiv_induct). These were run by hand during that work, and ``make synth``
-has not been run on the current RTL, so technology mapping may differ
-slightly (one such run put oyx_qrd 0.14% above its earlier area).
+The whole block synthesized flat by ``make synth`` on commit c0f0018, the
+release 1.2 RTL with the 16-antenna work, has 597,691 standard cells on
+76,576 um2 and 69 register file macros on 10,589 um2, 87,165 um2 in all. Its
+worst setup slack at WC before placement is +34 ps, from a pair sum of the
+equalizer MAC array (``u_eq.u_mac.pair_re_q``) into its accumulator
+(``acc_re_q``), and no endpoint fails. Synthesis took 30 minutes with a peak
+of 2.6 GB, on a machine shared with three layouts and another synthesis.
 
-The previous run, on the release 1.2 RTL with filter interpolation and the
+The 16-antenna work changes the 8-antenna build only through generate
+branches and widths derived from MaxM, and its area may grow by at most 0.5%
+over release 1.2. The release 1.2 run of ``make synth`` (commit 37b5a84) had
+598,128 standard cells on 76,622 um2 and the same 69 macros, 87,211 um2 in
+all, with +183 ps on the same accumulator. The current 8-antenna build is
+therefore 0.06% smaller in standard-cell area and 0.05% smaller with the
+macros. The accumulator's RTL is the same at MaxM = 8. The worst slack of
+the block has been anywhere from +12 to +183 ps in the runs below, so a
+change of this size is within what technology mapping has given before.
+
+The run before release 1.2, on the RTL with filter interpolation and the
 reworked oyx_wht, had 597,050 standard cells on 76,489 um2 and 69 register
 file macros on 10,589 um2, 87,078 um2 in all, and a worst setup slack of
 +12 ps with no failing endpoint. Synthesis took 82 minutes with a peak of 2.6 GB, on a machine shared with

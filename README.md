@@ -126,9 +126,10 @@ It runs the tests with `make --no-print-directory test`.
 | Cover points | all | 143 of 143 reachable, 16 unreachable | coverage |
 | Proofs and covers | all pass | 16 of 16 | formal |
 | Mutants | killed, at most 2 waived | 49 rows, 44 killed, 3 equivalent, 2 waived | mutants |
-| Worst setup slack at WC before placement | no negative slack | +183 ps, TNS 0, commit 37b5a84 | synth |
-| Standard-cell area | least area | 76,622 um2 (598,128 cells), commit 37b5a84 | synth |
-| Area with the 69 register file macros | least area | 87,211 um2, commit 37b5a84 | synth |
+| Worst setup slack at WC before placement | no negative slack | +34 ps, TNS 0, commit c0f0018 | synth |
+| Standard-cell area | least area | 76,576 um2 (597,691 cells), commit c0f0018 | synth |
+| Area with the 69 register file macros | least area | 87,165 um2, commit c0f0018 | synth |
+| Area growth over release 1.2 (87,211 um2, commit 37b5a84) | at most 0.5% | -0.05% (standard cells -0.06%) | synth |
 | oyx_wht share of standard-cell area | at most 10% | 16.1%, 12,327 um2, release 1.2 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
 | Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 21 of 22, each on an earlier commit, 1 fails (known issue) | pnr |
@@ -181,12 +182,10 @@ build has not been synthesized or laid out as a whole.
   layout of release 1.1 RTL. oyx_wht_rest fails
   (above), and lane 1 of oyx_qrd at two lanes is in no part. A layout of
   every row on one RTL is still to be run.
-- The synthesis, gl-test and gl-reset figures are of commit 37b5a84. The
-  16-antenna changes after it keep the gate counts of every changed unit of
-  the 8-antenna build in Yosys without ABC, and oyx_dma, oyx_job and oyx_aug
-  were proven equivalent, all run by hand, but make synth has not been run on
-  them. The oyx_wht share was not measured again after the job-context
-  change, which only removed unused inputs of oyx_wht.
+- The gl-test and gl-reset figures are of the netlist of commit 37b5a84.
+  The netlist of make synth on commit c0f0018, with the 16-antenna changes,
+  has not been simulated. The oyx_wht share was not measured again after the
+  job-context change, which only removed unused inputs of oyx_wht.
 - In the 16-antenna build, a QR lane cycle that carries one row feeds the
   odd multiplier the output of a store array that was not read, times a
   zero operand. Silicon and two-state simulation give zero, but a four-state
