@@ -77,7 +77,7 @@ It runs the tests with `make --no-print-directory test`.
 | Target | What it does |
 |---|---|
 | lint | Verilator -Wall, slang and the format check, on both builds |
-| elab | Yosys fails on a latch, loop, undriven or multiply driven net |
+| elab | Yosys fails on a latch, loop, undriven or multiply driven net (RX16=1 for the 16-antenna build) |
 | format | Verible format check of the RTL |
 | model | Model self-test against double precision |
 | accuracy | Model against floating point, 2,000 channels |
@@ -130,6 +130,9 @@ It runs the tests with `make --no-print-directory test`.
 | Standard-cell area | least area | 76,576 um2 (597,691 cells), commit c0f0018 | synth |
 | Area with the 69 register file macros | least area | 87,165 um2, commit c0f0018 | synth |
 | Area growth over release 1.2 (87,211 um2, commit 37b5a84) | at most 0.5% | -0.05% (standard cells -0.06%) | synth |
+| 16-antenna build: worst setup slack at WC before placement | no negative slack | +43 ps, TNS 0, commit c0f0018 | synth RX16=1 |
+| 16-antenna build: standard-cell area | least area | 109,434 um2 (848,610 cells), commit c0f0018 | synth RX16=1 |
+| 16-antenna build: area with the 110 register file macros | least area | 126,169 um2, commit c0f0018 | synth RX16=1 |
 | oyx_wht share of standard-cell area | at most 10% | 16.1%, 12,327 um2, release 1.2 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
 | Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 21 of 22, each on an earlier commit, 1 fails (known issue) | pnr |
@@ -147,15 +150,14 @@ oyx_wht_factor_seq, oyx_wht_mac_rest, oyx_wht_mul_lo and oyx_wht_mul_hi.
 Lane 1 of oyx_qrd at two lanes is in no part, and the Layout results section
 of the physical design guide gives the result, port count and commit of
 each unit and part. This layout is of the 8-antenna build. The 16-antenna
-build has not been synthesized or laid out as a whole.
+build has been synthesized whole (make synth RX16=1) but not laid out.
 
 ## Known issues
 
 - The 16-antenna build runs MMSE and INTERP jobs, and IRC with M above 8 is
-  not built: such a descriptor is invalid on that build. Its units have not
-  been through make synth or make pnr, make elab checks only the 8-antenna
-  build, no INTERP slot job at 16 x 8 has been run, and its coverage has
-  not been measured. `make accuracy RX16=1`, `make ranges RX16=1` and
+  not built: such a descriptor is invalid on that build. It has not been
+  through make pnr or the gate-level checks, no INTERP slot job at 16 x 8
+  has been run, and its coverage has not been measured. `make accuracy RX16=1`, `make ranges RX16=1` and
   `make corners RX16=1` exit with a failure, because they find no IRC model
   above 8 antennas, and accuracy at 16 antennas gives 8 zero LLRs whose
   float LLR is at least 1 (all 256-QAM at 20 to 30 dB), the cause of the
