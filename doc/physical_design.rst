@@ -256,6 +256,89 @@ interpolation stage adds about 2,800 um2 to oyx_eq (3.3% of the release 1.1
 block), and the stage synthesized alone (``SYNTH_UNIT=oyx_eq_interp make
 synth``) comes to 3,156 um2 with its macros.
 
+The 16-antenna build
+~~~~~~~~~~~~~~~~~~~~
+
+The 16-antenna build synthesized flat by ``RX16=1 make synth`` on commit
+c0f0018 has 848,610 standard cells on 109,434 um2 and 110 register file
+macros on 16,735 um2, 126,169 um2 in all, 45% more than the 8-antenna build.
+Its worst setup slack at WC before placement is +43 ps, from the first-row
+flag of the QR lane control (``u_qrd.u_seq.ctl6_o.first``, bit 8) through
+the three-input add into the accumulator of a QR lane (``accum_q``), and no
+endpoint fails. Synthesis took 48 minutes with a peak of 3.8 GB, on a
+machine shared with three layouts and other syntheses. oyx_wht is in the
+state of that commit, in which IRC with M above 8 is not built, so its
+figures will change with the unit's 16-antenna work.
+
+Each unit that the 16-antenna work changed, synthesized alone at the product
+size of that build (``RX16=1 SYNTH_UNIT=<unit> make synth``, commit
+c0f0018), gives the figures below. Every unit meets the clock with the port
+budgets applied to its own ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 40 20
+
+   * - Unit
+     - Cells
+     - Cell area
+     - Macros
+     - Worst setup slack at WC
+   * - oyx_regs
+     - 25,212
+     - 3,574 um2
+     - 1 fakeregfile_128x64 and 2 fakeregfile_32x46 (485 um2)
+     - +1,446 ps
+   * - oyx_job
+     - 23,125
+     - 3,268 um2
+     - none
+     - +908 ps
+   * - oyx_dma
+     - 16,188
+     - 2,217 um2
+     - 4 fakeregfile_64x64 (936 um2)
+     - +1,040 ps
+   * - oyx_aug
+     - 39,900
+     - 4,883 um2
+     - 4 fakeregfile_128x64 (1,124 um2)
+     - +545 ps
+   * - oyx_qrd
+     - 307,064
+     - 39,416 um2
+     - 12 fakeregfile_64x64 (2,809 um2)
+     - +122 ps
+   * - oyx_filt
+     - 44,459
+     - 6,024 um2
+     - 4 fakeregfile_64x64 (936 um2)
+     - +774 ps
+   * - oyx_fbuf
+     - 5,246
+     - 868 um2
+     - 23 fakeregfile_32x46 (2,349 um2)
+     - +1,642 ps
+   * - oyx_eq
+     - 232,473
+     - 30,106 um2
+     - 8 fakeregfile_128x64 and 24 fakeregfile_32x46 (4,699 um2)
+     - +424 ps
+   * - oyx_wht
+     - 102,313
+     - 12,407 um2
+     - 3 fakeregfile_128x64 and 25 fakeregfile_32x46 (3,396 um2)
+     - +427 ps
+
+The worst paths of the two largest units are the QR lane accumulator above
+(+122 ps alone, against +43 ps in the flat block) and, in oyx_eq, the filter
+store read port through the first stage of a mixing lane of the
+interpolation stage (``fbuf_rd_data_i`` to ``u_interp`` lane ``diff_q``).
+Of the macros, the QR matrix store doubles to even and odd row arrays, the
+filter store needs 23 register files to read 1,024 bits a cycle, and the IQ
+buffer of oyx_eq holds 256 beats in an even and an odd array, so that both
+beats of an RE are read in one cycle.
+
 Area of the whitening unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
