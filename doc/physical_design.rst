@@ -22,7 +22,10 @@ its peak memory and run time. Add ``RX16=1`` to any of the commands below to
 run the 16-antenna build instead. The flow then reads the RTL with
 ``OYX_RX16`` defined and works in ``build/syn_rx16`` and ``build/pnr_rx16``,
 so the results of both builds are kept side by side. ``make gl-test`` and
-``make gl-reset`` read the netlist of the 8-antenna build only.
+``make gl-reset`` read the netlist of the 8-antenna build only. The reduced
+sizes and parts of ``make pnr`` are still those of the 8-antenna build, so
+``RX16=1 make pnr`` does not yet lay out the 16-antenna build. oyx_filt, for
+one, is laid out whole and has 44,459 cells at 16 antennas, above the limit.
 
 .. list-table::
    :header-rows: 1

@@ -42,6 +42,7 @@ table() {
 }
 
 if [ "${1:-}" = table ]; then
+  echo "pnr: results in $folder"
   if table; then
     echo "pnr: PASS, every unit routed and timed"
     exit 0
