@@ -157,7 +157,8 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
 - The 16-antenna build runs MMSE and INTERP jobs, and IRC with M above 8 is
   not built: such a descriptor is invalid on that build. It has not been
   through make pnr or the gate-level checks, no INTERP slot job at 16 x 8
-  has been run, and its coverage has not been measured. `make accuracy RX16=1`, `make ranges RX16=1` and
+  has been run, and its coverage has not been measured.
+  `make accuracy RX16=1`, `make ranges RX16=1` and
   `make corners RX16=1` exit with a failure, because they find no IRC model
   above 8 antennas, and accuracy at 16 antennas gives 8 zero LLRs whose
   float LLR is at least 1 (all 256-QAM at 20 to 30 dB), the cause of the
