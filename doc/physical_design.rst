@@ -235,16 +235,18 @@ clock with the port budgets applied to its own ports.
      - none
      - +1,018 ps
    * - oyx_wht
-     - 102,177
-     - 12,327 um2
+     - 103,575
+     - 12,458 um2
      - 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2)
-     - +417 ps
+     - +501 ps
 
 The current RTL differs from release 1.2 in one place that was not
 synthesized again: oyx_job_hn gives slot 0 to a W reference without a slot,
 which adds two 3-bit multiplexers to oyx_job.
 
-Not every unit was synthesized on the current RTL. oyx_qrd was synthesized
+Not every unit was synthesized on the current RTL. oyx_wht was synthesized
+on commit c0f0018, and at release 1.2 it had 102,177 cells on 12,327 um2 and
++417 ps. oyx_qrd was synthesized
 after its lanes moved to three real multipliers per complex product, and its
 worst path is the lane accumulator. With four multipliers, the previous RTL
 of its files gave 202,901 cells on 25,506 um2 and +219 ps. oyx_eq was
@@ -346,9 +348,10 @@ Area of the whitening unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The standard-cell area of oyx_wht has a target of at most 10% of the
-block's. On the current RTL it is 12,327 um2, 16.1% of the block's 76,489
-um2, so the target is missed. The unit was 13,352 um2 before the following
-changes, each of which is in the current RTL:
+block's. On commit c0f0018 it is 12,458 um2, 16.3% of the block's 76,576
+um2, so the target is missed (12,327 um2 and 16.1% at release 1.2). The unit
+was 13,352 um2 before the following changes, each of which is in the current
+RTL:
 
 * The MAC products are built from Booth rows.
 * The accumulators are cut to the bits that their clients read.

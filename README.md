@@ -133,7 +133,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: worst setup slack at WC before placement | no negative slack | +43 ps, TNS 0, commit c0f0018 | synth RX16=1 |
 | 16-antenna build: standard-cell area | least area | 109,434 um2 (848,610 cells), commit c0f0018 | synth RX16=1 |
 | 16-antenna build: area with the 110 register file macros | least area | 126,169 um2, commit c0f0018 | synth RX16=1 |
-| oyx_wht share of standard-cell area | at most 10% | 16.1%, 12,327 um2, release 1.2 (known issue) | synth, SYNTH_UNIT=oyx_wht |
+| oyx_wht share of standard-cell area | at most 10% | 16.3%, 12,458 um2, commit c0f0018 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
 | Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 21 of 22, each on an earlier commit, 1 fails (known issue) | pnr |
 | Netlist leaves reset with control outputs known | pass | pass, 203 cycles, netlist of commit 37b5a84 | gl-reset |
@@ -165,7 +165,7 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   8-antenna item below. Its other accuracy figures meet their targets:
   symbol error -55.9 dB, LLR signs 100.0000% of 1,230,544 bits, SINR within
   0.136 dB.
-- oyx_wht's standard-cell area is 16.1% of the block's, against at most 10%,
+- oyx_wht's standard-cell area is 16.3% of the block's, against at most 10%,
   and this release has no factor schedule or whitening arithmetic that meets
   it (physical design guide, section Area of the whitening unit).
 - oyx_wht_rest, one of the seven layout parts of oyx_wht, does not route,
@@ -187,8 +187,7 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   every row on one RTL is still to be run.
 - The gl-test and gl-reset figures are of the netlist of commit 37b5a84.
   The netlist of make synth on commit c0f0018, with the 16-antenna changes,
-  has not been simulated. The oyx_wht share was not measured again after the
-  job-context change, which only removed unused inputs of oyx_wht.
+  has not been simulated.
 - In the 16-antenna build, a QR lane cycle that carries one row feeds the
   odd multiplier the output of a store array that was not read, times a
   zero operand. Silicon and two-state simulation give zero, but a four-state
