@@ -25,7 +25,8 @@ so the results of both builds are kept side by side. ``make gl-test`` and
 ``make gl-reset`` read the netlist of the 8-antenna build only. The reduced
 sizes and parts of ``make pnr`` are still those of the 8-antenna build, so
 ``RX16=1 make pnr`` does not yet lay out the 16-antenna build. oyx_filt, for
-one, is laid out whole and has 44,459 cells at 16 antennas, above the limit.
+one, is laid out whole and has 44,459 cells at 16 antennas, above the 40,000
+that ``make pnr`` accepts.
 
 .. list-table::
    :header-rows: 1
