@@ -395,18 +395,19 @@ buffer and the write buffer use every bit.
 Netlist checks
 --------------
 
-The netlist of ``make synth`` on commit 37b5a84 runs job_2x2_qpsk_start to
+The netlist of ``make synth`` on commit c0f0018 runs job_2x2_qpsk_start to
 a pass in 2,247 cycles (``make gl-test``), and leaves reset from unknown
 state with every control output known (``make gl-reset``, Icarus, 203
-cycles). The release 1.1 netlist took 2,293 cycles for the same test.
-``make gl-test`` has Yosys replace every cell by the gates of its PDK model
-before Verilator reads the netlist, because Verilator inlines cell instances
-in a time that grows much faster than their number. On the
-netlist of 37b5a84 the flattening took 6 minutes with a peak of 8.9 GB,
-Verilator 12 minutes, the C++ at -O0 with 3 jobs 3.5 minutes and the test 4
-seconds, 22 minutes in all, and ``make gl-reset`` 4 minutes with a peak of
-6.1 GB. Neither check has been run on a netlist of the 16-antenna changes
-that followed (see Synthesis).
+cycles), as the release 1.2 netlist (commit 37b5a84) did. The release 1.1
+netlist took 2,293 cycles for the same test. ``make gl-test`` has Yosys
+replace every cell by the gates of its PDK model before Verilator reads the
+netlist, because Verilator inlines cell instances in a time that grows much
+faster than their number. On the netlist of c0f0018 the flattening took 3
+minutes, Verilator 9 minutes, the C++ at -O0 with 2 jobs 4 minutes and the
+test 4 seconds, 16 minutes in all with a peak of 10.1 GB, and ``make
+gl-reset`` 2 minutes with a peak of 6.2 GB. Neither check has been run on a
+netlist of the 16-antenna build, because the gate-level harness is built for
+the 8-antenna build only.
 
 Reduced sizes and parts
 -----------------------

@@ -136,8 +136,8 @@ It runs the tests with `make --no-print-directory test`.
 | oyx_wht share of standard-cell area | at most 10% | 16.3%, 12,458 um2, commit c0f0018 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
 | Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 21 of 22, each on an earlier commit, 1 fails (known issue) | pnr |
-| Netlist leaves reset with control outputs known | pass | pass, 203 cycles, netlist of commit 37b5a84 | gl-reset |
-| Netlist runs job_2x2_qpsk_start | pass | pass, 2,247 cycles, netlist of commit 37b5a84 | gl-test |
+| Netlist leaves reset with control outputs known | pass | pass, 203 cycles, netlist of commit c0f0018 | gl-reset |
+| Netlist runs job_2x2_qpsk_start | pass | pass, 2,247 cycles, netlist of commit c0f0018 | gl-test |
 
 ## Layout
 
@@ -185,9 +185,6 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   layout of release 1.1 RTL. oyx_wht_rest fails
   (above), and lane 1 of oyx_qrd at two lanes is in no part. A layout of
   every row on one RTL is still to be run.
-- The gl-test and gl-reset figures are of the netlist of commit 37b5a84.
-  The netlist of make synth on commit c0f0018, with the 16-antenna changes,
-  has not been simulated.
 - In the 16-antenna build, a QR lane cycle that carries one row feeds the
   odd multiplier the output of a store array that was not read, times a
   zero operand. Silicon and two-state simulation give zero, but a four-state
