@@ -18,7 +18,15 @@ Running the flow
 
 Both scripts need the OpenROAD flow scripts in ``$FLOW_HOME`` and work in
 ``build/syn`` and ``build/pnr``. Each step writes its log there and prints
-its peak memory and run time.
+its peak memory and run time. Add ``RX16=1`` to any of the commands below to
+run the 16-antenna build instead. The flow then reads the RTL with
+``OYX_RX16`` defined and works in ``build/syn_rx16`` and ``build/pnr_rx16``,
+so the results of both builds are kept side by side. ``make gl-test`` and
+``make gl-reset`` read the netlist of the 8-antenna build only. The reduced
+sizes and parts of ``make pnr`` are still those of the 8-antenna build, so
+``RX16=1 make pnr`` does not yet lay out the 16-antenna build. oyx_filt, for
+one, is laid out whole and has 44,459 cells at 16 antennas, above the 40,000
+that ``make pnr`` accepts.
 
 .. list-table::
    :header-rows: 1
@@ -32,6 +40,8 @@ its peak memory and run time.
    * - ``SYNTH_UNIT=oyx_eq make synth``
      - The same for one unit alone, with the port budgets of the SDC on its
        own ports
+   * - ``RX16=1 make synth``
+     - The same for the whole 16-antenna build
    * - ``make pnr``
      - Synthesizes, places, routes and checks every unit and part of
        ``syn/pnr.sh`` one after the other, then prints the table of results
@@ -122,22 +132,25 @@ its slack estimates the logic alone.
 Synthesis
 ---------
 
-The whole block synthesized flat by ``make synth`` on commit 37b5a84, the
-release 1.2 RTL with the job-context views of each unit, the killed-job IQ
-assertion and the interpolation stage in one loop, has 598,128 standard
-cells on 76,622 um2 and 69 register file macros on 10,589 um2, 87,211 um2 in
-all. Its worst setup slack at WC before placement is +183 ps (an equalizer
-product into its accumulator), and no endpoint fails. Synthesis took 74
-minutes with a peak of 2.5 GB, on a machine shared with six layouts. The
-16-antenna work that followed changes the 8-antenna build only through
-generate branches and widths derived from MaxM. For each changed unit a
-Yosys synthesis without ABC gave the same gate counts by type before and
-after, and oyx_dma, oyx_job and oyx_aug were proven equivalent by Yosys
-(equiv_induct). These were run by hand during that work, and ``make synth``
-has not been run on the current RTL, so technology mapping may differ
-slightly (one such run put oyx_qrd 0.14% above its earlier area).
+The whole block synthesized flat by ``make synth`` on commit c0f0018, the
+release 1.2 RTL with the 16-antenna work, has 597,691 standard cells on
+76,576 um2 and 69 register file macros on 10,589 um2, 87,165 um2 in all. Its
+worst setup slack at WC before placement is +34 ps, from a pair sum of the
+equalizer MAC array (``u_eq.u_mac.pair_re_q``) into its accumulator
+(``acc_re_q``), and no endpoint fails. Synthesis took 30 minutes with a peak
+of 2.6 GB, on a machine shared with three layouts and another synthesis.
 
-The previous run, on the release 1.2 RTL with filter interpolation and the
+The 16-antenna work changes the 8-antenna build only through generate
+branches and widths derived from MaxM, and its area may grow by at most 0.5%
+over release 1.2. The release 1.2 run of ``make synth`` (commit 37b5a84) had
+598,128 standard cells on 76,622 um2 and the same 69 macros, 87,211 um2 in
+all, with +183 ps on the same accumulator. The current 8-antenna build is
+therefore 0.06% smaller in standard-cell area and 0.05% smaller with the
+macros. The accumulator's RTL is the same at MaxM = 8. The worst slack of
+the block has been anywhere from +12 to +183 ps in the runs below, so a
+change of this size is within what technology mapping has given before.
+
+The run before release 1.2, on the RTL with filter interpolation and the
 reworked oyx_wht, had 597,050 standard cells on 76,489 um2 and 69 register
 file macros on 10,589 um2, 87,078 um2 in all, and a worst setup slack of
 +12 ps with no failing endpoint. Synthesis took 82 minutes with a peak of 2.6 GB, on a machine shared with
@@ -223,16 +236,18 @@ clock with the port budgets applied to its own ports.
      - none
      - +1,018 ps
    * - oyx_wht
-     - 102,177
-     - 12,327 um2
+     - 103,575
+     - 12,458 um2
      - 3 fakeregfile_128x64 and 19 fakeregfile_32x46 (2,783 um2)
-     - +417 ps
+     - +501 ps
 
 The current RTL differs from release 1.2 in one place that was not
 synthesized again: oyx_job_hn gives slot 0 to a W reference without a slot,
 which adds two 3-bit multiplexers to oyx_job.
 
-Not every unit was synthesized on the current RTL. oyx_qrd was synthesized
+Not every unit was synthesized on the current RTL. oyx_wht was synthesized
+on commit c0f0018, and at release 1.2 it had 102,177 cells on 12,327 um2 and
++417 ps. oyx_qrd was synthesized
 after its lanes moved to three real multipliers per complex product, and its
 worst path is the lane accumulator. With four multipliers, the previous RTL
 of its files gave 202,901 cells on 25,506 um2 and +219 ps. oyx_eq was
@@ -247,13 +262,97 @@ interpolation stage adds about 2,800 um2 to oyx_eq (3.3% of the release 1.1
 block), and the stage synthesized alone (``SYNTH_UNIT=oyx_eq_interp make
 synth``) comes to 3,156 um2 with its macros.
 
+The 16-antenna build
+~~~~~~~~~~~~~~~~~~~~
+
+The 16-antenna build synthesized flat by ``RX16=1 make synth`` on commit
+c0f0018 has 848,610 standard cells on 109,434 um2 and 110 register file
+macros on 16,735 um2, 126,169 um2 in all, 45% more than the 8-antenna build.
+Its worst setup slack at WC before placement is +43 ps, from the first-row
+flag of the QR lane control (``u_qrd.u_seq.ctl6_o.first``, bit 8) through
+the three-input add into the accumulator of a QR lane (``accum_q``), and no
+endpoint fails. Synthesis took 48 minutes with a peak of 3.8 GB, on a
+machine shared with three layouts and other syntheses. oyx_wht is in the
+state of that commit, in which IRC with M above 8 is not built, so its
+figures will change with the unit's 16-antenna work.
+
+Each unit that the 16-antenna work changed, synthesized alone at the product
+size of that build (``RX16=1 SYNTH_UNIT=<unit> make synth``, commit
+c0f0018), gives the figures below. Every unit meets the clock with the port
+budgets applied to its own ports.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 12 14 40 20
+
+   * - Unit
+     - Cells
+     - Cell area
+     - Macros
+     - Worst setup slack at WC
+   * - oyx_regs
+     - 25,212
+     - 3,574 um2
+     - 1 fakeregfile_128x64 and 2 fakeregfile_32x46 (485 um2)
+     - +1,446 ps
+   * - oyx_job
+     - 23,125
+     - 3,268 um2
+     - none
+     - +908 ps
+   * - oyx_dma
+     - 16,188
+     - 2,217 um2
+     - 4 fakeregfile_64x64 (936 um2)
+     - +1,040 ps
+   * - oyx_aug
+     - 39,900
+     - 4,883 um2
+     - 4 fakeregfile_128x64 (1,124 um2)
+     - +545 ps
+   * - oyx_qrd
+     - 307,064
+     - 39,416 um2
+     - 12 fakeregfile_64x64 (2,809 um2)
+     - +122 ps
+   * - oyx_filt
+     - 44,459
+     - 6,024 um2
+     - 4 fakeregfile_64x64 (936 um2)
+     - +774 ps
+   * - oyx_fbuf
+     - 5,246
+     - 868 um2
+     - 23 fakeregfile_32x46 (2,349 um2)
+     - +1,642 ps
+   * - oyx_eq
+     - 232,473
+     - 30,106 um2
+     - 8 fakeregfile_128x64 and 24 fakeregfile_32x46 (4,699 um2)
+     - +424 ps
+   * - oyx_wht
+     - 102,313
+     - 12,407 um2
+     - 3 fakeregfile_128x64 and 25 fakeregfile_32x46 (3,396 um2)
+     - +427 ps
+
+The worst paths of the two largest units are the QR lane accumulator above
+(+122 ps alone, against +43 ps in the flat block) and, in oyx_eq, the filter
+store read port through the first stage of a mixing lane of the
+interpolation stage (``fbuf_rd_data_i`` to ``u_interp`` lane ``diff_q``).
+Of the macros, the QR matrix store doubles to even and odd row arrays, the
+filter store needs 23 register files to read 1,024 bits a cycle, and the IQ
+buffer of oyx_eq holds 256 beats in an even and an odd array, so that both
+beats of an RE are read in one cycle.
+
 Area of the whitening unit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The standard-cell area of oyx_wht has a target of at most 10% of the
-block's. On the current RTL it is 12,327 um2, 16.1% of the block's 76,489
-um2, so the target is missed. The unit was 13,352 um2 before the following
-changes, each of which is in the current RTL:
+block's. On commit c0f0018 it is 12,458 um2, 16.3% of the block's 76,576
+um2, so the target is missed (12,327 um2 and 16.1% at release 1.2). The unit
+was 13,352 um2 before the following changes, each of which is in the current
+RTL:
 
 * The MAC products are built from Booth rows.
 * The accumulators are cut to the bits that their clients read.
@@ -296,18 +395,19 @@ buffer and the write buffer use every bit.
 Netlist checks
 --------------
 
-The netlist of ``make synth`` on commit 37b5a84 runs job_2x2_qpsk_start to
+The netlist of ``make synth`` on commit c0f0018 runs job_2x2_qpsk_start to
 a pass in 2,247 cycles (``make gl-test``), and leaves reset from unknown
 state with every control output known (``make gl-reset``, Icarus, 203
-cycles). The release 1.1 netlist took 2,293 cycles for the same test.
-``make gl-test`` has Yosys replace every cell by the gates of its PDK model
-before Verilator reads the netlist, because Verilator inlines cell instances
-in a time that grows much faster than their number. On the
-netlist of 37b5a84 the flattening took 6 minutes with a peak of 8.9 GB,
-Verilator 12 minutes, the C++ at -O0 with 3 jobs 3.5 minutes and the test 4
-seconds, 22 minutes in all, and ``make gl-reset`` 4 minutes with a peak of
-6.1 GB. Neither check has been run on a netlist of the 16-antenna changes
-that followed (see Synthesis).
+cycles), as the release 1.2 netlist (commit 37b5a84) did. The release 1.1
+netlist took 2,293 cycles for the same test. ``make gl-test`` has Yosys
+replace every cell by the gates of its PDK model before Verilator reads the
+netlist, because Verilator inlines cell instances in a time that grows much
+faster than their number. On the netlist of c0f0018 the flattening took 3
+minutes, Verilator 9 minutes, the C++ at -O0 with 2 jobs 4 minutes and the
+test 4 seconds, 16 minutes in all with a peak of 10.1 GB, and ``make
+gl-reset`` 2 minutes with a peak of 6.2 GB. Neither check has been run on a
+netlist of the 16-antenna build, because the gate-level harness is built for
+the 8-antenna build only.
 
 Reduced sizes and parts
 -----------------------

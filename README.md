@@ -77,7 +77,7 @@ It runs the tests with `make --no-print-directory test`.
 | Target | What it does |
 |---|---|
 | lint | Verilator -Wall, slang and the format check, on both builds |
-| elab | Yosys fails on a latch, loop, undriven or multiply driven net |
+| elab | Yosys fails on a latch, loop, undriven or multiply driven net (RX16=1 for the 16-antenna build) |
 | format | Verible format check of the RTL |
 | model | Model self-test against double precision |
 | accuracy | Model against floating point, 2,000 channels |
@@ -147,14 +147,18 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: its own cover points | all | 10 of 10 | coverage RX16=1 |
 | Proofs and covers, 8- and 16-antenna builds | all pass | 32 of 32 | formal |
 | Mutants | killed, at most 2 waived | 59 rows, 51 killed, 5 equivalent, 2 waived, 1 survives (known issue) | mutants |
-| Worst setup slack at WC before placement | no negative slack | +183 ps, TNS 0, commit 37b5a84 | synth |
-| Standard-cell area | least area | 76,622 um2 (598,128 cells), commit 37b5a84 | synth |
-| Area with the 69 register file macros | least area | 87,211 um2, commit 37b5a84 | synth |
-| oyx_wht share of standard-cell area | at most 10% | 16.1%, 12,327 um2, release 1.2 (known issue) | synth, SYNTH_UNIT=oyx_wht |
+| Worst setup slack at WC before placement | no negative slack | +34 ps, TNS 0, commit c0f0018 | synth |
+| Standard-cell area | least area | 76,576 um2 (597,691 cells), commit c0f0018 | synth |
+| Area with the 69 register file macros | least area | 87,165 um2, commit c0f0018 | synth |
+| Area growth over release 1.2 (87,211 um2, commit 37b5a84) | at most 0.5% | -0.05% (standard cells -0.06%) | synth |
+| 16-antenna build: worst setup slack at WC before placement | no negative slack | +43 ps, TNS 0, commit c0f0018 | synth RX16=1 |
+| 16-antenna build: standard-cell area | least area | 109,434 um2 (848,610 cells), commit c0f0018 | synth RX16=1 |
+| 16-antenna build: area with the 110 register file macros | least area | 126,169 um2, commit c0f0018 | synth RX16=1 |
+| oyx_wht share of standard-cell area | at most 10% | 16.3%, 12,458 um2, commit c0f0018 (known issue) | synth, SYNTH_UNIT=oyx_wht |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
 | Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 21 of 22, each on an earlier commit, 1 fails (known issue) | pnr |
-| Netlist leaves reset with control outputs known | pass | pass, 203 cycles, netlist of commit 37b5a84 | gl-reset |
-| Netlist runs job_2x2_qpsk_start | pass | pass, 2,247 cycles, netlist of commit 37b5a84 | gl-test |
+| Netlist leaves reset with control outputs known | pass | pass, 203 cycles, netlist of commit c0f0018 | gl-reset |
+| Netlist runs job_2x2_qpsk_start | pass | pass, 2,247 cycles, netlist of commit c0f0018 | gl-test |
 
 ## Layout
 
@@ -167,27 +171,23 @@ oyx_wht_factor_seq, oyx_wht_mac_rest, oyx_wht_mul_lo and oyx_wht_mul_hi.
 Lane 1 of oyx_qrd at two lanes is in no part, and the Layout results section
 of the physical design guide gives the result, port count and commit of
 each unit and part. This layout is of the 8-antenna build. The 16-antenna
-build has not been synthesized or laid out as a whole.
+build has been synthesized whole (make synth RX16=1) but not laid out.
 
 ## Known issues
 
-- The 16-antenna build runs MMSE and INTERP jobs, and IRC with M above 8 is
-  not built: such a descriptor is invalid on that build, and the model
-  refuses it while its IrcMaxM setting (kIrcMaxM in dv/model/oyx_model.h)
-  is 8. Its units have not been through make synth or make pnr, and make elab
-  checks only the 8-antenna build.
-  `make accuracy RX16=1`, `make ranges RX16=1` and `make corners RX16=1` run
-  the MMSE, INTERP and IRC sets of 9 to 16 antennas (IRC on the model's task
-  functions) and the IRC sets of up to 8 antennas. Every figure of the three
-  meets its target or is a listed known issue.
-- The top-level IRC tests of 9 to 16 antennas (dv/tb/tests_rx16_irc.txt) are
-  not in make test. The whitening unit at MaxM = 16 is elaborated only with
-  OYX_IRC16 defined. On that build all 28 tests pass on the RTL
-  (`make -C dv/tb test RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt`), and
-  the unit testbench (`make -C dv/unit/wht test IRC16=1`, part of make test)
-  passes with IRC jobs of up to 16 antennas and the issue counts of the
-  unit's specification. IrcMaxM stays 8 on the 16-antenna build until the
-  list joins make test.
+- The 16-antenna build (RX16=1) runs MMSE and INTERP jobs up to 16 x 8 and
+  IRC jobs up to 8 antennas, and an IRC descriptor with M above 8 is invalid
+  on it. The whitening unit of 16 antennas is built only with the second
+  define OYX_IRC16 (RX16=1 IRC16=1), where IRC runs up to 16 x 8 and the
+  model accepts it by its setting kIrcMaxM in dv/model/oyx_model.h. Its unit
+  testbenches and the 28 top-level tests of dv/tb/tests_rx16_irc.txt pass
+  in make test, but its MAC array misses the clock (next item), so it is not
+  the default of the 16-antenna build yet. Neither 16-antenna variant has
+  been through make pnr or the gate-level checks. `make accuracy RX16=1`,
+  `make ranges RX16=1` and `make corners RX16=1` run the MMSE, INTERP and
+  IRC sets of 9 to 16 antennas (IRC on the model's task functions) and the
+  IRC sets of up to 8 antennas. Every figure of the three meets its target
+  or is a listed known issue.
 - The 16-lane MAC array of that build (oyx_wht_mac with OYX_RX16 and
   OYX_IRC16) misses the clock before placement. make synth with
   SYNTH_UNIT=oyx_wht_mac and VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives
@@ -213,7 +213,7 @@ build has not been synthesized or laid out as a whole.
   1.8 units. There an LSB of x moves the LLR by 1.2 to 3.3 units, the
   model's x lies 0.37 to 0.51 LSB from the float x, and the float LLR at the
   model's x is 0.23 to 0.50 units (make accuracy RX16=1).
-- oyx_wht's standard-cell area is 16.1% of the block's, against at most 10%,
+- oyx_wht's standard-cell area is 16.3% of the block's, against at most 10%,
   and this release has no factor schedule or whitening arithmetic that meets
   it (physical design guide, section Area of the whitening unit).
 - oyx_wht_rest, one of the seven layout parts of oyx_wht, does not route,
@@ -233,12 +233,6 @@ build has not been synthesized or laid out as a whole.
   layout of release 1.1 RTL. oyx_wht_rest fails
   (above), and lane 1 of oyx_qrd at two lanes is in no part. A layout of
   every row on one RTL is still to be run.
-- The synthesis, gl-test and gl-reset figures are of commit 37b5a84. The
-  16-antenna changes after it keep the gate counts of every changed unit of
-  the 8-antenna build in Yosys without ABC, and oyx_dma, oyx_job and oyx_aug
-  were proven equivalent, all run by hand, but make synth has not been run on
-  them. The oyx_wht share was not measured again after the job-context
-  change, which only removed unused inputs of oyx_wht.
 - The killed-job IQ assertion in oyx_job_iq moves its bound when the last
   burst of an IQ command is issued, so for a command cut at 4 KB it is one
   PRB stricter than the interface specification. The current RTL never
