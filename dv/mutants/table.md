@@ -112,7 +112,7 @@ RX16=1 ran with exactly the cycle counts of the unmutated design.
 | 59 | rtl/oyx_qrd.sv | 122 | data | `.we_i   (load_we \|\| wb_we),` | `.we_i   (load_we && wb_we),` | unit/qrd | |
 | 60 | rtl/oyx_filt_row.sv | 73 | control | `assign entry_we[h] = entry_valid_i && entry_odd_i;` | `assign entry_we[h] = entry_valid_i \|\| entry_odd_i;` | unit/qrd RX16=1 | |
 | 61 | rtl/oyx_filt.sv | 243 | data | `odd_re_d = (sums[1].re < 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | `odd_re_d = (sums[1].re <= 0) ? SumW'(-sums[1].re) : SumW'(sums[1].re);` | unit/qrd RX16=1 | equivalent: a zero sum negates to zero, so the absolute value of the odd entry is unchanged (eqy on oyx_filt) |
-| 62 | rtl/oyx_eq.sv | 625 | control | `assign even_we = iq_beat_valid_i && !wr_ptr_q[0];` | `assign even_we = iq_beat_valid_i \|\| !wr_ptr_q[0];` | tb/rx16_mix_every_shape RX16=1 | |
+| 62 | rtl/oyx_eq_iqbuf.sv | 105 | control | `assign even_we = iq_beat_valid_i && !wr_ptr_q[0];` | `assign even_we = iq_beat_valid_i \|\| !wr_ptr_q[0];` | tb/rx16_mix_every_shape RX16=1 | |
 | 63 | rtl/oyx_eq_mac.sv | 261 | data | `+ (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | `- (AccW'(pair_re_q[l][2]) + AccW'(pair_re_q[l][3]));` | tb/cross_build | |
 | 64 | rtl/oyx_eq_interp.sv | 300 | control | `slice_last_d = SliceW'((take_shape.m - 1'b1) >> LaneW);` | `slice_last_d = SliceW'((take_shape.m - 1'b0) >> LaneW);` | tb/rx16_mix_every_shape RX16=1 | |
 | 65 | rtl/oyx_eq_interp.sv | 420 | data | `source[t][l] = (t == 0) ? hold_q[{op_q[0].row, op_q[0].slice, LaneW'(l)}]` | `source[t][l] = (t != 0) ? hold_q[{op_q[0].row, op_q[0].slice, LaneW'(l)}]` | tb/rx16_mix_every_shape RX16=1 | |
