@@ -1912,18 +1912,14 @@ rows carry one. Rows 11 and 44 carry one. Row 44 (the factor of oyx_wht) is
 equivalent in every reachable state, but the eqy run of ``make mutants``
 cannot prove it for a module with free inputs.
 
-Row 60 (the odd entry array of ``oyx_filt_row``) survives without a waiver,
-so ``make mutants`` fails on it. Its fault also writes the odd entry of the
-last pair of a layer with odd M, an entry that the row assembly leaves at
-zero when it reads it, so the fault is equivalent in every reachable state.
-eqy cannot prove it, because the array and the entry register differ from
-the original at that entry and the layer shape is an input of the module.
-On ``oyx_filt_row`` alone eqy found the partition of the odd write enable
-not equivalent, and with ``oyx_filt_row`` flattened into ``oyx_filt`` it
-found one partition not equivalent and ran past the 900-second limit.
-With the fault, the 26 tests of ``dv/tb/tests_rx16.txt`` and the 8 seeds
-of ``dv/unit/qrd`` with ``RX16=1`` ran with exactly the cycle counts of the
-unmutated design.
+Row 60 (the odd entry array of ``oyx_filt_row``) leaves every output
+unchanged. Its fault also writes the odd entry of the last pair of a layer
+with odd M, an entry that the row assembly leaves at zero when it reads it.
+The assertion EntryPairWritten of ``oyx_filt_row`` forbids that write, so
+``dv/unit/qrd`` with ``RX16=1`` kills the row when the assertion fires. eqy
+could not prove the fault equivalent: on ``oyx_filt_row`` alone it found the
+partition of the odd write enable not equivalent, and with ``oyx_filt_row``
+flattened into ``oyx_filt`` it ran past the 900-second limit.
 
 Before rows 58 to 67 were drawn, ``make mutants`` in ``.ci/run`` on a clean
 clone ran all 49 rows in 910 seconds: 44 were killed, rows 21, 49 and 54
@@ -1933,7 +1929,9 @@ the target passed.
 ``scripts/mutants.py run --parallel 2 --jobs 1`` then ran all 59 rows in
 1,193 seconds on a shared machine: 51 were killed, rows 21, 49, 54, 58 and
 61 were proved equivalent, rows 11 and 44 survived under their waivers and
-row 60 survived, so the target failed. Of the 1,978 seconds that the rows
+row 60 survived, so the target failed. With the assertion above added
+afterwards, ``scripts/mutants.py run 60`` kills row 60 in 15 seconds. Of the
+1,978 seconds that the rows
 took together, rows 58 to 67 took 535, 245 of them in the proofs of rows 58
 and 61. The 16-antenna harnesses add two builds and 71 seconds of unmutated
 test runs ahead of the rows.

@@ -146,7 +146,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: branches hit, each changed unit | at least 90% | 90.0% to 100% (oyx_eq_mac lowest) | coverage RX16=1 |
 | 16-antenna build: its own cover points | all | 10 of 10 | coverage RX16=1 |
 | Proofs and covers, 8- and 16-antenna builds | all pass | 32 of 32 | formal |
-| Mutants | killed, at most 2 waived | 59 rows, 51 killed, 5 equivalent, 2 waived, 1 survives (known issue) | mutants |
+| Mutants | killed, at most 2 waived | 59 rows, 52 killed, 5 equivalent, 2 waived | mutants |
 | Worst setup slack at WC before placement | no negative slack | +34 ps, TNS 0, commit c0f0018 | synth |
 | Standard-cell area | least area | 76,576 um2 (597,691 cells), commit c0f0018 | synth |
 | Area with the 69 register file macros | least area | 87,165 um2, commit c0f0018 | synth |
@@ -260,10 +260,6 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
 - Mutant rows 11 and 44 survive under waivers. Row 11 changes throughput
   only, and row 44 is equivalent in every reachable state, which eqy cannot
   prove on its module alone (test plan, section Mutants).
-- Mutant row 60 (the odd entry array of oyx_filt_row in the 16-antenna
-  build) survives without a waiver, so make mutants fails. It is equivalent
-  in every reachable state, which eqy cannot prove on its module alone, and
-  both waivers are taken (test plan, section Mutants).
 - The formal cover of a full 16-entry queue is beyond its depth, because a
   push is copied over 10 cycles, so only simulation reaches it.
 - The 16 unreachable cover points rest on arithmetic bounds, not on a proof.

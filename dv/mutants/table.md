@@ -43,19 +43,10 @@ draw skips. Rows 59 and 63 lie in the branches for MaxM = 8 (one row per lane
 cycle and the four-sum adder of the MAC array), which only the 8-antenna
 build elaborates, so their tests run on that build.
 
-Row 60 survives, and `make mutants` fails on it. It carries no waiver,
-because rows 11 and 44 hold the two that are allowed. Its fault also writes
-the odd entry array of oyx_filt_row when a pair has no odd row (the last pair
-of an odd M), since the odd flag never rises without the valid bit. That entry
-is read only as the entry past M, which the row assembly leaves at zero, so
-the fault is equivalent in every reachable state. eqy cannot prove it, because
-the array and the entry register differ from the original at that entry and
-the layer shape reaches the module as an input. Run by the script on
-oyx_filt_row alone, eqy found the partition of the odd write enable not
-equivalent, and with oyx_filt_row flattened into oyx_filt it found one
-partition not equivalent and ran past the 900-second limit. With the fault,
-the 26 tests of dv/tb/tests_rx16.txt and the 8 seeds of dv/unit/qrd with
-RX16=1 ran with exactly the cycle counts of the unmutated design.
+Row 60 leaves every output unchanged, because the odd entry it also writes
+(the last pair of an odd M) is read only as the entry past M, which the row
+assembly leaves at zero. The assertion EntryPairWritten of oyx_filt_row
+forbids that write, and the row's test fails on it.
 
 | id | file | line | kind | old text | new text | test | waiver |
 |---|---|---|---|---|---|---|---|
