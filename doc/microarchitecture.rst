@@ -1127,6 +1127,13 @@ the exact sum of the lanes below p and the exact sum of the lanes from p up.
 Per-lane issues accumulate per client and lane as before. Each real
 multiplier grows from 9 or 8 Booth rows to 13 or 12.
 
+Each lane registers its own copy of the accumulate controls (client, first
+issue, tree issue and the write enable of each client) at the multiply
+stage, because one register driving all 16 lanes misses the clock through
+its buffers. The side of the split that a lane takes is decoded at the same
+stage, so the first tree stage only masks each lane and adds its group of
+four lanes as a carry-save pair.
+
 W store layout. The W words of a slot are held by columns, two columns to a
 word, so that one word read gives a whole column sum. For a PRB of M
 antennas, word p (p from 0 to floor(M/2)) holds column p in lanes p to

@@ -227,10 +227,54 @@ module oyx_wht_mac
   logic [ClientW-1:0] rsp_client_q;
   logic half;
   logic tree_issue;
+  logic [MacLanes-1:0] zero_base;
+  logic [ClientW-1:0] base_client[MacLanes];
+  logic [MacClients-1:0] acc_write[MacLanes];
+  logic [MacLanes-1:0] tree_capture;
+  logic [MacLanes-1:0] below_split;
 
   // The 16-lane unit takes whole 24-bit samples, so it never shifts a half product
   assign half = !WideUnit && ctl_c_q.hi;
   assign tree_issue = WideUnit && ctl_c_q.tree;
+
+  // Decode the accumulate controls per lane
+  // The 16-lane unit registers its own copy for each lane, because one control
+  // flop driving every lane missed the clock through its buffer chains. The
+  // copies are kept so that synthesis does not merge them back.
+  if (WideUnit) begin : gen_lane_ctl
+    for (genvar l = 0; l < MacLanes; l++) begin : gen_lane
+      (* keep *)
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          acc_write[l] <= '0;
+          tree_capture[l] <= 1'b0;
+        end else begin
+          for (int c = 0; c < MacClients; c++) begin
+            acc_write[l][c] <= !clear_i && ctl_b_q.valid && !ctl_b_q.tree &&
+                (ctl_b_q.client == ClientW'(c));
+          end
+          tree_capture[l] <= !clear_i && ctl_b_q.valid && ctl_b_q.tree;
+        end
+      end
+
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        zero_base[l]   <= ctl_b_q.first || ctl_b_q.tree;
+        base_client[l] <= ctl_b_q.client;
+        below_split[l] <= (LaneW + 1)'(l) < ctl_b_q.split;
+      end
+    end
+  end else begin : gen_shared_ctl
+    for (genvar l = 0; l < MacLanes; l++) begin : gen_lane
+      assign zero_base[l]   = ctl_c_q.first || tree_issue;
+      assign base_client[l] = ctl_c_q.client;
+      for (genvar c = 0; c < MacClients; c++) begin : gen_client
+        assign acc_write[l][c] = ctl_c_q.valid && (ctl_c_q.client == ClientW'(c)) && !tree_issue;
+      end
+      assign tree_capture[l] = ctl_c_q.valid && tree_issue;
+      assign below_split[l]  = 1'b0;
+    end
+  end
 
   always_comb begin
     for (int l = 0; l < MacLanes; l++) begin
@@ -241,7 +285,7 @@ module oyx_wht_mac
       k1 = AccW'(k1_q[l]) <<< (half ? HalfShift : 0);
       k2 = AccW'(k2_q[l]) <<< (half ? HalfShift : 0);
       k3 = AccW'(k3_q[l]) <<< (half ? HalfShift : 0);
-      base = (ctl_c_q.first || tree_issue) ? '0 : acc_q[ctl_c_q.client][l];
+      base = zero_base[l] ? '0 : acc_q[base_client[l]][l];
       acc_d[l].re = base.re + k1 - k3;
       acc_d[l].im = base.im + k1 + k2;
     end
@@ -255,8 +299,8 @@ module oyx_wht_mac
     logic signed [KeepW-1:0] im_q[MacLanes];
 
     always_ff @(posedge clk_i) begin
-      if (ctl_c_q.valid && (ctl_c_q.client == ClientW'(c)) && !tree_issue) begin
-        for (int l = 0; l < MacLanes; l++) begin
+      for (int l = 0; l < MacLanes; l++) begin
+        if (acc_write[l][c]) begin
           re_q[l] <= KeepW'(acc_d[l].re);
           im_q[l] <= KeepW'(acc_d[l].im);
         end
@@ -309,11 +353,26 @@ module oyx_wht_mac
     tree_ctl_t                 ctl_e_q;
     tree_ctl_t                 ctl_f_q;
     acc_t       [MacLanes-1:0] lane_q;
-    logic       [     LaneW:0] split_d_q;
+    logic       [MacLanes-1:0] lane_lo_q;
+    logic       [MacLanes-1:0] lane_hi_q;
     split_sum_t [  Groups-1:0] group_d;
     split_sum_t [  Groups-1:0] group_q;
     split_sum_t                total_d;
     split_sum_t                total_q;
+
+    // Add four words as a carry-save pair, then once
+    function automatic logic [AccW-1:0] sum4(input logic [AccW-1:0] w0, input logic [AccW-1:0] w1,
+                                             input logic [AccW-1:0] w2, input logic [AccW-1:0] w3);
+      logic [AccW-1:0] s1;
+      logic [AccW-1:0] c1;
+      logic [AccW-1:0] s2;
+      logic [AccW-1:0] c2;
+      s1 = w0 ^ w1 ^ w2;
+      c1 = ((w0 & w1) | (w0 & w2) | (w1 & w2)) << 1;
+      s2 = s1 ^ c1 ^ w3;
+      c2 = ((s1 & c1) | (s1 & w3) | (c1 & w3)) << 1;
+      return s2 + c2;
+    endfunction
 
     // Register the products of a tree issue
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -333,26 +392,35 @@ module oyx_wht_mac
       end
     end
 
-    always_ff @(posedge clk_i) begin
-      if (ctl_c_q.valid && tree_issue) begin
-        lane_q    <= acc_d;
-        split_d_q <= ctl_c_q.split;
+    // Capture each lane with its side of the split, resolved a cycle earlier
+    for (genvar l = 0; l < MacLanes; l++) begin : gen_lane
+      (* keep *)
+      always_ff @(posedge clk_i) begin
+        if (tree_capture[l]) begin
+          lane_q[l]    <= acc_d[l];
+          lane_lo_q[l] <= below_split[l];
+          lane_hi_q[l] <= !below_split[l];
+        end
       end
     end
 
     // Sum each group below and from the split lane
     always_comb begin
       for (int g = 0; g < Groups; g++) begin
-        group_d[g] = '0;
-        for (int l = g * GroupLanes; l < (g + 1) * GroupLanes; l++) begin
-          if ((LaneW + 1)'(l) < split_d_q) begin
-            group_d[g].lo.re = group_d[g].lo.re + lane_q[l].re;
-            group_d[g].lo.im = group_d[g].lo.im + lane_q[l].im;
-          end else begin
-            group_d[g].hi.re = group_d[g].hi.re + lane_q[l].re;
-            group_d[g].hi.im = group_d[g].hi.im + lane_q[l].im;
-          end
+        logic [AccW-1:0] lo_re[GroupLanes];
+        logic [AccW-1:0] lo_im[GroupLanes];
+        logic [AccW-1:0] hi_re[GroupLanes];
+        logic [AccW-1:0] hi_im[GroupLanes];
+        for (int i = 0; i < GroupLanes; i++) begin
+          lo_re[i] = lane_q[g*GroupLanes+i].re & {AccW{lane_lo_q[g*GroupLanes+i]}};
+          lo_im[i] = lane_q[g*GroupLanes+i].im & {AccW{lane_lo_q[g*GroupLanes+i]}};
+          hi_re[i] = lane_q[g*GroupLanes+i].re & {AccW{lane_hi_q[g*GroupLanes+i]}};
+          hi_im[i] = lane_q[g*GroupLanes+i].im & {AccW{lane_hi_q[g*GroupLanes+i]}};
         end
+        group_d[g].lo.re = sum4(lo_re[0], lo_re[1], lo_re[2], lo_re[3]);
+        group_d[g].lo.im = sum4(lo_im[0], lo_im[1], lo_im[2], lo_im[3]);
+        group_d[g].hi.re = sum4(hi_re[0], hi_re[1], hi_re[2], hi_re[3]);
+        group_d[g].hi.im = sum4(hi_im[0], hi_im[1], hi_im[2], hi_im[3]);
       end
     end
 
@@ -396,7 +464,7 @@ module oyx_wht_mac
   end
 
   logic unused;
-  assign unused = ^{op_q, ctl_c_q.split};
+  assign unused = ^{op_q, ctl_c_q.split, ctl_c_q.first, below_split, tree_capture};
 
   `OYX_ASSERT_ONEHOT0(OneGrant, grant)
   `OYX_ASSERT(GrantOnRequest, (grant & ~req_valid_i) == '0)

@@ -185,15 +185,13 @@ build has not been synthesized or laid out as a whole.
   unit's specification. IrcMaxM stays 8 on the 16-antenna build until the
   list joins make test.
 - The 16-lane MAC array of that build (oyx_wht_mac with OYX_RX16 and
-  OYX_IRC16) misses the clock before placement. make synth with
-  SYNTH_UNIT=oyx_wht_mac and VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" gives
-  262,576 standard cells (32,655 um2) and -1,281 ps of worst setup slack at
-  the slow corner, over 5,903 endpoints. Timed the same way per register
-  group, the accumulators and the tree's lane registers fail by up to
-  1,281 ps, where the client, first and tree controls fan out to all 16
-  lanes through chains of buffers, the first tree stage by 688 ps and the
-  Booth multiplies of the 24-bit sample by 83 to 153 ps. The array has not
-  been laid out, so its slack after placement is not known.
+  OYX_IRC16) misses the clock before placement.
+  `VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" make synth SYNTH_UNIT=oyx_wht_mac`
+  gives 259,243 standard cells (32,185 um2) and -160 ps of worst setup slack
+  at the slow corner, over 196 endpoints. The worst paths run from a lane's
+  copy of the accumulator select to the accumulators and the tree's lane
+  registers. The Booth multiplies were not timed apart on this netlist. The
+  array has not been laid out, so its slack after placement is not known.
 - make corners RX16=1 misses the MSE bound on one IRC corner
   (negative_diagonal_16x8). A 16 x 8 PRB whose covariance has one negative
   diagonal entry is whitened by its diagonal with that entry raised to the
