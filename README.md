@@ -188,10 +188,11 @@ build has not been synthesized or laid out as a whole.
   OYX_IRC16) misses the clock before placement.
   `VERILOG_DEFINES="-DOYX_RX16 -DOYX_IRC16" make synth SYNTH_UNIT=oyx_wht_mac`
   gives 259,243 standard cells (32,185 um2) and -160 ps of worst setup slack
-  at the slow corner, over 196 endpoints. The worst paths run from a lane's
-  copy of the accumulator select to the accumulators and the tree's lane
-  registers. The Booth multiplies were not timed apart on this netlist. The
-  array has not been laid out, so its slack after placement is not known.
+  at the slow corner, over 196 endpoints. Every failing path starts at a
+  lane's copy of the accumulator select (base_client) and ends at an
+  accumulator or a lane register of the tree. The Booth multiplies and both
+  tree stages meet the clock. The array has not been laid out, so its slack
+  after placement is not known.
 - make corners RX16=1 misses the MSE bound on one IRC corner
   (negative_diagonal_16x8). A 16 x 8 PRB whose covariance has one negative
   diagonal entry is whitened by its diagonal with that entry raised to the
