@@ -562,11 +562,12 @@ The table lists every unit and part that ``make pnr`` lays out, in its
 order. Each was run by ``PNR_UNITS=<unit> make pnr``, and the figures are
 those of ``syn/pnr_report.tcl``. Cells and area include the macros, the
 clock tree and the buffers added by the flow, and utilization is that area
-over the core area. Ports are the port bits of the unit or part at
-synthesis on the current RTL. The RTL column gives the commit that was laid
-out. Commit 0beb8fb is the release 1.2 RTL before each unit got its own view
-of the job context, and the text below the table says what has changed in
-each row since its commit.
+over the core area. Ports are the port bits of the laid-out netlist. The RTL
+column gives the commit that was laid out, and whether the netlist of the
+synthesis step of ``make pnr`` on that commit is the same as on the current
+RTL. The two netlists were compared line for line with the source-location
+attributes removed. A row with the same netlist is a layout of the current
+RTL. Commit 0beb8fb is the release 1.2 RTL.
 
 .. list-table::
    :header-rows: 1
@@ -582,7 +583,7 @@ each row since its commit.
      - Hold WC / BC
      - Result
    * - oyx_regs
-     - ad79e4a
+     - ad79e4a, same netlist
      - 25,394
      - 956
      - 4,208 um2
@@ -591,7 +592,7 @@ each row since its commit.
      - +75.9 / +22.3 ps
      - routed, no DRC, pass
    * - oyx_job
-     - d04f3dd
+     - d04f3dd, same netlist
      - 23,662
      - 2,422
      - 3,403 um2
@@ -600,7 +601,7 @@ each row since its commit.
      - +76.7 / +36.1 ps
      - routed, no DRC, pass
    * - oyx_dma
-     - 0beb8fb
+     - 0beb8fb, same netlist
      - 17,718
      - 1,735
      - 3,309 um2
@@ -609,16 +610,16 @@ each row since its commit.
      - +62.2 / +7.9 ps
      - routed, no DRC, pass
    * - oyx_aug
-     - bb08184
+     - bb08184, netlist differs
      - 39,962
      - 907
      - 5,880 um2
      - 41.0%
      - +282 / +1,370 ps
      - +70.5 / +38.7 ps
-     - routed, no DRC, pass, not laid out again
+     - routed, no DRC, pass
    * - oyx_rsqrt
-     - 0beb8fb
+     - 0beb8fb, same netlist
      - 20,484
      - 178
      - 2,694 um2
@@ -627,25 +628,25 @@ each row since its commit.
      - +49.0 / +25.0 ps
      - routed, no DRC, pass
    * - oyx_qrd_rest
-     - 0beb8fb
-     - 15,498
-     - 2,306
-     - 2,382 um2
+     - c0f0018, same netlist
+     - 15,176
+     - 2,308
+     - 2,352 um2
      - 41.3%
-     - +169 / +1,146 ps
-     - +62.2 / +26.9 ps
+     - +226 / +1,208 ps
+     - +59.4 / +25.8 ps
      - routed, no DRC, pass
    * - oyx_qrd_lane
-     - 0beb8fb
-     - 18,418
-     - 401
-     - 2,411 um2
-     - 40.4%
-     - +669 / +1,462 ps
-     - +57.9 / +28.6 ps
+     - c95e01c, same netlist
+     - 17,901
+     - 403
+     - 2,356 um2
+     - 40.5%
+     - +608 / +1,411 ps
+     - +56.3 / +27.8 ps
      - routed, no DRC, pass
    * - oyx_filt
-     - ad79e4a
+     - ad79e4a, netlist differs
      - 31,592
      - 1,292
      - 4,761 um2
@@ -654,16 +655,16 @@ each row since its commit.
      - +57.3 / +17.3 ps
      - routed, no DRC, pass
    * - oyx_fbuf
-     - 0beb8fb
-     - 7,609
-     - 2,321
-     - 2,307 um2
-     - 44.6%
-     - +950 / +1,594 ps
-     - +60.4 / +51.6 ps
+     - c95e01c, same netlist
+     - 7,550
+     - 2,323
+     - 2,300 um2
+     - 44.4%
+     - +1,210 / +1,695 ps
+     - +72.2 / +51.6 ps
      - routed, no DRC, pass
    * - oyx_eq_rest
-     - 37b5a84
+     - 37b5a84, netlist differs
      - 33,102
      - 3,826
      - 6,435 um2
@@ -672,16 +673,16 @@ each row since its commit.
      - +50.9 / +22.4 ps
      - routed, no DRC, pass
    * - oyx_eq_mac_rest
-     - 0beb8fb
-     - 15,191
-     - 2,404
-     - 2,225 um2
-     - 44.1%
-     - +1,034 / +1,614 ps
-     - +54.3 / +33.4 ps
+     - c95e01c, same netlist
+     - 15,713
+     - 2,406
+     - 2,282 um2
+     - 44.2%
+     - +1,146 / +1,640 ps
+     - +48.7 / +30.6 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_lo
-     - 0beb8fb
+     - 0beb8fb, netlist differs
      - 22,632
      - 1,190
      - 2,738 um2
@@ -690,7 +691,7 @@ each row since its commit.
      - +146 / +172 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_hi
-     - 0beb8fb
+     - 0beb8fb, same netlist
      - 22,629
      - 1,190
      - 2,740 um2
@@ -699,7 +700,7 @@ each row since its commit.
      - +127 / +160 ps
      - routed, no DRC, pass
    * - oyx_demap
-     - d04f3dd
+     - d04f3dd, same netlist
      - 36,041
      - 458
      - 4,409 um2
@@ -708,13 +709,13 @@ each row since its commit.
      - +68.2 / +32.5 ps
      - routed, no DRC, pass
    * - oyx_pack
-     - 0beb8fb
-     - 13,682
-     - 1,392
-     - 1,810 um2
-     - 41.8%
-     - +967 / +1,448 ps
-     - +55.8 / +39.6 ps
+     - c0f0018, same netlist
+     - 13,614
+     - 1,394
+     - 1,799 um2
+     - 41.7%
+     - +874 / +1,454 ps
+     - +53.7 / +39.9 ps
      - routed, no DRC, pass
    * - oyx_wht_rest
      - d04f3dd
@@ -723,28 +724,26 @@ each row since its commit.
      - 3,939 um2 after CTS
      - 26%
      - +663 ps at WC after CTS
-     -
-     - global routing congested, fail (two layouts)
    * - oyx_wht_stage
-     - 0beb8fb
-     - 16,345
-     - 1,839
-     - 2,976 um2
-     - 41.9%
-     - +537 / +1,098 ps
-     - +55.0 / +35.0 ps
+     - c0f0018, netlist differs
+     - 16,902
+     - 1,841
+     - 3,018 um2
+     - 42.1%
+     - +485 / +1,068 ps
+     - +72.7 / +27.5 ps
      - routed, no DRC, pass
    * - oyx_wht_factor_rest
-     - 0beb8fb
-     - 18,438
-     - 2,181
-     - 2,120 um2
-     - 40.9%
-     - +21.8 / +833 ps
-     - +80.6 / +39.0 ps
+     - c0f0018, netlist differs
+     - 17,870
+     - 2,183
+     - 2,038 um2
+     - 41.0%
+     - +41.1 / +828 ps
+     - +58.2 / +42.2 ps
      - routed, no DRC, pass
    * - oyx_wht_factor_seq
-     - 0beb8fb
+     - 0beb8fb, netlist differs
      - 12,730
      - 706
      - 1,661 um2
@@ -753,7 +752,7 @@ each row since its commit.
      - +48.6 / +28.1 ps
      - routed, no DRC, pass
    * - oyx_wht_mac_rest
-     - 0beb8fb
+     - 0beb8fb, netlist differs
      - 22,140
      - 3,606
      - 2,790 um2
@@ -762,7 +761,7 @@ each row since its commit.
      - +62.2 / +28.8 ps
      - routed, no DRC, pass
    * - oyx_wht_mul_lo
-     - 0beb8fb
+     - 0beb8fb, netlist differs
      - 13,883
      - 758
      - 1,651 um2
@@ -771,7 +770,7 @@ each row since its commit.
      - +179 / +194 ps
      - routed, no DRC, pass
    * - oyx_wht_mul_hi
-     - 0beb8fb
+     - 0beb8fb, netlist differs
      - 13,730
      - 758
      - 1,635 um2
@@ -780,23 +779,24 @@ each row since its commit.
      - +184 / +193 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. 21 of the 22 rows are routed and pass, but
-none is of the current RTL file for file, and a layout of every row on one
-RTL is still to be run:
+``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 11
+of them are layouts of the current RTL. The other rows differ from it as
+follows:
 
-* oyx_regs, oyx_job, oyx_filt, oyx_demap and oyx_eq_rest were laid out
-  again on the commits of the table. Since then only the 16-antenna work
-  has changed their files, with generate branches and widths derived from
-  MaxM. At MaxM = 8 each keeps its gate counts by type in a Yosys synthesis
-  without ABC, and oyx_job is proven equivalent by Yosys, both run by hand.
-* The rows of commit 0beb8fb changed in the same way, and in oyx_dma an
-  assertion was added. The job-context views also removed the unused
-  context inputs of oyx_qrd_rest, oyx_pack, oyx_wht_stage and
-  oyx_wht_factor_rest, so their layouts have more ports than the current
-  RTL and the same logic.
-* oyx_aug was laid out on the release 1.1 RTL (commit bb08184) and not
-  again. Its context input is now the 23-bit job shape, and the 16-antenna
-  sizes added since are proven equivalent by Yosys at MaxM = 8.
+* oyx_filt, oyx_eq_rest and oyx_eq_mul_lo were laid out before the
+  16-antenna work, which added generate branches and widths derived from
+  MaxM to their files. At MaxM = 8 each keeps its gate counts by type in a
+  Yosys synthesis without ABC, but the mapped netlists differ (oyx_filt has
+  177 more cells at synthesis, and the cut of oyx_eq_mul_lo numbers its
+  port bits otherwise).
+* The whitening unit of 16 antennas added fields to the MAC request of
+  oyx_wht, which the 8-antenna clients drive with zero, and per-lane copies
+  of the array's controls. The parts of oyx_wht therefore differ from their
+  layouts by 6 cells (oyx_wht_stage, oyx_wht_factor_rest,
+  oyx_wht_factor_seq) to 338 cells (oyx_wht_mac_rest) at synthesis.
+* oyx_aug was laid out on the release 1.1 RTL (commit bb08184). Its layout
+  on commit c0f0018, whose netlist is that of the current RTL, was stopped
+  for a time while memory ran short and had not finished routing.
 * oyx_wht_rest does not route after two layouts of its new cut (see Parts
   of the whitening unit).
 * Lane 1 of oyx_qrd at two lanes is in no part.
@@ -818,14 +818,16 @@ The hold slack of oyx_dma at BC after routing is +7.9 ps, below the 20 ps
 margin of the last hold repair. It is positive, so the row passes.
 
 The route steps below ran with 2 router threads (``PNR_CORES=2``) on an
-8-core, 24 GB machine that ran four or five layouts at once, so their times
-are longer than on a machine of their own. The rows of oyx_regs, oyx_filt,
-oyx_job, oyx_eq_rest and oyx_demap come from a later round, in which seven
-layouts, a synthesis of the block and the tests ran side by side with up to
-27 GB of swap in use, and the routes of oyx_job and oyx_demap were stopped
-for about 50 minutes while memory ran short. The route of oyx_wht_stage was
-also stopped for 6 minutes while memory ran short. Earlier layouts with more
-threads are given for comparison.
+8-core, 24 GB machine that also ran other layouts, builds and tests, so
+their times are longer than on a machine of their own. The rows of
+oyx_regs, oyx_filt, oyx_job, oyx_eq_rest and oyx_demap come from a round in
+which seven layouts, a synthesis of the block and the tests ran side by
+side with up to 27 GB of swap in use. The rows of oyx_pack, oyx_qrd_rest,
+oyx_wht_factor_rest and oyx_wht_stage come from a later round of five
+layouts beside two syntheses and the tests, with up to 11 GB of swap in
+use, in which the layouts ran at a raised priority. oyx_qrd_lane,
+oyx_eq_mac_rest and oyx_fbuf routed at the end of that round, when fewer
+jobs ran. Earlier layouts with more threads are given for comparison.
 
 .. list-table::
    :header-rows: 1
@@ -840,16 +842,16 @@ threads are given for comparison.
      - 5.5 GB
      - 2
    * - oyx_qrd_rest
-     - 89 min
-     - 4.7 GB
+     - 95 min
+     - 5.6 GB
      - 2
    * - oyx_wht_stage
-     - 146 min
-     - 5.1 GB
+     - 107 min
+     - 6.5 GB
      - 2
    * - oyx_wht_factor_rest
-     - 76 min
-     - 5.9 GB
+     - 88 min
+     - 5.7 GB
      - 2
    * - oyx_wht_factor_seq
      - 144 min
@@ -891,3 +893,19 @@ threads are given for comparison.
      - 108 min
      - 11.6 GB
      - 4
+   * - oyx_pack
+     - 99 min
+     - 5.2 GB
+     - 2
+   * - oyx_qrd_lane
+     - 42 min
+     - 5.3 GB
+     - 2
+   * - oyx_eq_mac_rest
+     - 47 min
+     - 5.2 GB
+     - 2
+   * - oyx_fbuf
+     - 41 min
+     - 3.2 GB
+     - 2

@@ -224,14 +224,20 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   needs a cut that keeps the MAC array with the fold (physical design guide,
   section Parts of the whitening unit).
 - make pnr does not pass. 21 of its 22 units and parts are routed and pass,
-  each on the commit that the Layout results section of the physical design
-  guide gives, and none on the current RTL file for file. Since those
-  commits the 16-antenna work has changed their files (each changed unit
-  keeps its 8-antenna gate counts in Yosys without ABC, run by hand), the
-  job-context views removed unused inputs of five of them, and oyx_aug is a
-  layout of release 1.1 RTL. oyx_wht_rest fails
-  (above), and lane 1 of oyx_qrd at two lanes is in no part. A layout of
-  every row on one RTL is still to be run.
+  and 11 of them are layouts of the current RTL: the netlist that make
+  pnr's synthesis step gives on the commit laid out is the same as on the
+  current RTL (physical design guide, Layout results). The other ten differ:
+  oyx_filt, oyx_eq_rest and oyx_eq_mul_lo by the 16-antenna generate
+  branches, which keep their 8-antenna gate counts before mapping, the seven
+  parts of oyx_wht by the request fields and control copies of the
+  16-antenna whitening unit (6 to 338 cells at synthesis), and oyx_aug,
+  whose layout on the current netlist was stopped while memory ran short,
+  is still that of release 1.1. oyx_wht_rest fails (above), and lane 1 of
+  oyx_qrd at two lanes is in no part.
+- The synthesis, gl-test and gl-reset figures are of commit c0f0018. The
+  changes after it (the IQ buffer of oyx_eq in a module of its own, the
+  zeroed odd QR operand of the 16-antenna build and the whitening unit of 16
+  antennas) have not been through make synth of the whole block.
 - The killed-job IQ assertion in oyx_job_iq moves its bound when the last
   burst of an IQ command is issued, so for a command cut at 4 KB it is one
   PRB stricter than the interface specification. The current RTL never
