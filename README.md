@@ -212,6 +212,24 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   1.8 units. There an LSB of x moves the LLR by 1.2 to 3.3 units, the
   model's x lies 0.37 to 0.51 LSB from the float x, and the float LLR at the
   model's x is 0.23 to 0.50 units (make accuracy RX16=1).
+- The factor of the whitening unit of 16 antennas (two contexts with their
+  L stores in flops) has 26,038 um2 of standard cells at synthesis, about
+  twice the whole 8-antenna oyx_wht, and a 16 x 16 factor takes 542 cycles
+  on an idle array against the 450 that the microarchitecture document
+  estimates. The slot job still meets its cycle limit.
+- The worst setup paths before placement have thin margins: +34 ps in the
+  8-antenna block (oyx_eq_mac accumulator) and +43 ps in the 16-antenna
+  block (QR sequencer control into a lane accumulator), make synth and make
+  synth RX16=1 on commit c0f0018. The 16-antenna build has no gate-level
+  checks (dv/gl takes no build setting).
+- The read-error IQ-boundary kills hold an H burst outstanding, which can
+  move the IQ reads, so some of their kills land outside the boundary window
+  (22 of 86 on the 16-antenna build and 6 of 270 on the 8-antenna build
+  over the seeds tried). These are counted and printed, not failed.
+- The lines that the 16-antenna build added to oyx_dma, oyx_aug and
+  oyx_regs are declarations, widths and assertions, which the mutant draw
+  skips, so they have no mutant rows, and oyx_eq_mac is at exactly 90% of
+  its branches on the 16-antenna build.
 - oyx_wht's standard-cell area is 16.3% of the block's, against at most 10%,
   and this release has no factor schedule or whitening arithmetic that meets
   it (physical design guide, section Area of the whitening unit).
