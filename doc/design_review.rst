@@ -320,8 +320,9 @@ The 16-antenna build
 The 16-antenna part of the plan was reviewed before its design by one
 reviewer who had no part in it, working ordinary operation, limits, errors
 and mode changes, and the budgets across the whole design. The tests of RX3
-run on the RTL of both builds. RX1 and RX2 wait for IRC with M above 8, and
-RX4 for the layout of the 16-antenna build.
+run on the RTL of both builds. RX1 and RX2 run on the build with the
+whitening unit of 16 antennas (IRC16=1), and RX4 waits for the layout of the
+16-antenna build.
 
 .. list-table::
    :header-rows: 1
@@ -348,10 +349,11 @@ RX4 for the layout of the 16-antenna build.
        fit about 585 cycles a PRB, and the whitening unit's specification
        gives the schemes, the lane count and the issues per PRB of each
        client. At MaxM = 8 the schemes of the 8-antenna build stay.
-     - The IRC slot test at 16 x 8 under the acceptance profile (at most
-       184,000 cycles, both busy figures at least 85%), and dv/unit/wht
-       reporting the issues per PRB of each client at 16 x 8. Not yet
-       written.
+     - perf_slot_rx16_irc under the acceptance profile (at most 184,000
+       cycles, both busy figures at least 85%), on the 16-antenna build
+       with the whitening unit of 16 antennas (RX16=1 IRC16=1), and
+       dv/unit/wht with IRC16=1, which reports the issues per PRB of each
+       client at 16 x 8 (9 a fold row, 72 a whitening task, 200 a factor).
    * - RX2
      - IRC slot job at 16 x 8. A 16 x 16 factor chain takes about 580
        cycles on an idle array, as long as a PRB, and only one factor runs at
@@ -366,9 +368,10 @@ RX4 for the layout of the 16-antenna build.
        items being whitened and one PRB of reads in flight, about 170
        beats). The IRC command lead and the number of W slots follow from
        the chain and are given in the whitening unit's specification.
-     - The IRC slot test at 16 x 8, and a top-level IRC 16 x 8 test at the
-       largest read latency with a one-PRB job behind it, bit-exact. Not yet
-       written.
+     - perf_slot_rx16_irc, and rx16_irc_max_latency (a 16 x 8 IRC job at
+       the largest read latency with a one-PRB job of another shape behind
+       it, bit-exact), both in dv/tb/tests_rx16_irc.txt on the build with
+       IRC16=1. dv/unit/wht/factor16 runs two factors in flight.
    * - RX3
      - An 8 x 8 slot job run on both builds. CYCLES differs, because the
        16-antenna build runs every pair at two rows per lane cycle and
