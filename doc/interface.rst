@@ -14,8 +14,8 @@ Builds
 
 The block has two builds from the same RTL, with the same ports and
 registers. The 8-antenna build is the default and serves 8T8R radios. The
-16-antenna build serves 16T16R radios. It is specified ahead of its RTL, and
-the README lists what of it is built.
+16-antenna build serves 16T16R radios, and the README lists what of it is
+built.
 
 .. list-table::
    :header-rows: 1
@@ -646,9 +646,11 @@ that floor, and a PRB whose pivot is below minus the floor is whitened by
 its diagonal alone. The microarchitecture document, section Arithmetic,
 gives every step bit for bit.
 
-IRC with M above 8 is specified here ahead of its RTL. Until the README
-lists it as built, a descriptor with IRC set and M above 8 is invalid and
-completes with INVALID_DESCRIPTOR. In the 16-antenna build the covariance
+In the 16-antenna build a descriptor with IRC set and M above 8 is invalid
+and completes with INVALID_DESCRIPTOR, until the whitening unit of 16
+antennas meets the clock. That unit is built when the define OYX_IRC16 is
+added to OYX_RX16 (RX16=1 IRC16=1 on make), and that build accepts IRC jobs
+up to 16 x 8. In the 16-antenna build the covariance
 item keeps the same layout. At M = 16 it holds 136 entries, 1,088 bytes,
 read as 34 beats, and at M from 9 to 15 it holds M (M + 1) / 2 entries in
 ceil(M (M + 1) / 8) beats. The alignment rules do not change. NOISE_BASE
