@@ -2029,7 +2029,7 @@ at 8 x 8, 507 per PRB.
 On the same build, make -C dv/tb test RX16=1 IRC16=1
 TESTS_FILE=tests_rx16_irc.txt passes the 28 top-level IRC tests of 9 to 16
 antennas on the RTL. Its IRC slot job at 16 x 8 (perf_slot_rx16_irc) takes
-161,786 cycles, with the QR engine busy 98.7% and the equalizer 97.2% of
+161,893 cycles, with the QR engine busy 98.7% and the equalizer 97.2% of
 them.
 
 DMA and the IQ buffer size

@@ -610,13 +610,13 @@ RTL. Commit 0beb8fb is the release 1.2 RTL.
      - +62.2 / +7.9 ps
      - routed, no DRC, pass
    * - oyx_aug
-     - bb08184, netlist differs
-     - 39,962
-     - 907
-     - 5,880 um2
+     - c0f0018, same netlist
+     - 40,216
+     - 909
+     - 5,914 um2
      - 41.0%
-     - +282 / +1,370 ps
-     - +70.5 / +38.7 ps
+     - +270 / +1,392 ps
+     - +64.3 / +13.2 ps
      - routed, no DRC, pass
    * - oyx_rsqrt
      - 0beb8fb, same netlist
@@ -779,7 +779,7 @@ RTL. Commit 0beb8fb is the release 1.2 RTL.
      - +184 / +193 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 11
+``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 12
 of them are layouts of the current RTL. The other rows differ from it as
 follows:
 
@@ -794,9 +794,6 @@ follows:
   of the array's controls. The parts of oyx_wht therefore differ from their
   layouts by 6 cells (oyx_wht_stage, oyx_wht_factor_rest,
   oyx_wht_factor_seq) to 338 cells (oyx_wht_mac_rest) at synthesis.
-* oyx_aug was laid out on the release 1.1 RTL (commit bb08184). Its layout
-  on commit c0f0018, whose netlist is that of the current RTL, was stopped
-  for a time while memory ran short and had not finished routing.
 * oyx_wht_rest does not route after two layouts of its new cut (see Parts
   of the whitening unit).
 * Lane 1 of oyx_qrd at two lanes is in no part.
@@ -827,7 +824,9 @@ oyx_wht_factor_rest and oyx_wht_stage come from a later round of five
 layouts beside two syntheses and the tests, with up to 11 GB of swap in
 use, in which the layouts ran at a raised priority. oyx_qrd_lane,
 oyx_eq_mac_rest and oyx_fbuf routed at the end of that round, when fewer
-jobs ran. Earlier layouts with more threads are given for comparison.
+jobs ran. The route of oyx_aug in that round was stopped for 23 minutes
+while memory ran short. Earlier layouts with more threads are given for
+comparison.
 
 .. list-table::
    :header-rows: 1
@@ -908,4 +907,8 @@ jobs ran. Earlier layouts with more threads are given for comparison.
    * - oyx_fbuf
      - 41 min
      - 3.2 GB
+     - 2
+   * - oyx_aug
+     - 139 min
+     - 11.8 GB
      - 2

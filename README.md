@@ -109,7 +109,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,681 cycles, QR engine 99.1%, equalizer 97.9% | test (tb_rx16/perf_slot_8x8_rx16) |
 | 16-antenna build: INTERP slot job at 8 x 8 | at most 184,000 cycles, busy reported | 160,548 cycles, QR engine 99.2%, equalizer 97.9% | test (tb_rx16/perf_slot_interp_8x8_rx16) |
 | 16-antenna build: IRC slot job at 8 x 8 | at most 184,000 cycles, busy reported | 161,346 cycles, QR engine 93.7%, equalizer 97.5% | test (tb_rx16/perf_slot_irc_8x8_rx16) |
-| 16-antenna build with OYX_IRC16: IRC slot job at 16 x 8 | at most 184,000 cycles | 161,786 cycles, QR engine 98.7%, equalizer 97.2% | `make -C dv/tb test RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt` (perf_slot_rx16_irc) |
+| 16-antenna build with OYX_IRC16: IRC slot job at 16 x 8 | at most 184,000 cycles | 161,893 cycles, QR engine 98.7%, equalizer 97.2% | `make -C dv/tb test RX16=1 IRC16=1 TESTS_FILE=tests_rx16_irc.txt` (perf_slot_rx16_irc) |
 | 16-antenna build with OYX_IRC16: MAC issues per 16 x 8 PRB (fold per row, whitening per task, factor) | 9, 72 and 200, 488 per PRB | 9, 72 and 200, 488 per PRB | test (unit/wht.IRC16=1) |
 | 16-antenna build: IQ reads of a killed 16 x 8 job past the interface bound | none | none in 385 kills around a PRB cut at 4 KB | test (tb_rx16/kill_iq_boundary_rx16_*) |
 | 16-antenna build: QR pair at 16 x 8 | at most 640 cycles | 496 cycles | test (unit/qrd.RX16=1) |
@@ -242,16 +242,14 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   needs a cut that keeps the MAC array with the fold (physical design guide,
   section Parts of the whitening unit).
 - make pnr does not pass. 21 of its 22 units and parts are routed and pass,
-  and 11 of them are layouts of the current RTL: the netlist that make
+  and 12 of them are layouts of the current RTL: the netlist that make
   pnr's synthesis step gives on the commit laid out is the same as on the
-  current RTL (physical design guide, Layout results). The other ten differ:
-  oyx_filt, oyx_eq_rest and oyx_eq_mul_lo by the 16-antenna generate
-  branches, which keep their 8-antenna gate counts before mapping, the seven
-  parts of oyx_wht by the request fields and control copies of the
-  16-antenna whitening unit (6 to 338 cells at synthesis), and oyx_aug,
-  whose layout on the current netlist was stopped while memory ran short,
-  is still that of release 1.1. oyx_wht_rest fails (above), and lane 1 of
-  oyx_qrd at two lanes is in no part.
+  current RTL (physical design guide, Layout results). The other nine
+  differ: oyx_filt, oyx_eq_rest and oyx_eq_mul_lo by the 16-antenna
+  generate branches, which keep their 8-antenna gate counts before mapping,
+  and six parts of oyx_wht by the request fields and control copies of the
+  16-antenna whitening unit (6 to 338 cells at synthesis). oyx_wht_rest
+  fails (above), and lane 1 of oyx_qrd at two lanes is in no part.
 - The synthesis, gl-test and gl-reset figures are of commit c0f0018. The
   changes after it (the IQ buffer of oyx_eq in a module of its own, the
   zeroed odd QR operand of the 16-antenna build and the whitening unit of 16
