@@ -38,8 +38,11 @@ mix of the two occasions' filters.
   with up to four jobs in flight.
 - A 16-antenna build (define OYX_RX16, `RX16=1` on make) for shapes up to
   16 x 8, with the QR engine at two rows per lane cycle and 32 MACs, for
-  MMSE and INTERP jobs. The read-only CONFIG register gives the largest M
-  and N of the build.
+  MMSE and INTERP jobs and IRC jobs up to 8 antennas. The read-only CONFIG
+  register gives the largest M and N of the build. IRC up to 16 x 8, with
+  a 16-lane whitening unit and two factors in flight, is built with the
+  second define OYX_IRC16 (`RX16=1 IRC16=1`) and does not yet meet the
+  clock (known issues).
 - QPSK to 256-QAM, one or two DMRS occasions, 1 to 14 data symbols, any PRB
   range of a 273-PRB carrier.
 - Dynamic column scaling, per-layer SINR reports and LLR weights.
@@ -82,7 +85,7 @@ It runs the tests with `make --no-print-directory test`.
 | model | Model self-test against double precision |
 | accuracy | Model against floating point, 2,000 channels |
 | corners | Corner channels against floating point |
-| test | Unit and top-level tests, reduced layout sizes, the 16-antenna build |
+| test | Unit and top-level tests, reduced layout sizes, the 16-antenna build with and without OYX_IRC16 |
 | coverage | Line, branch and cover-point coverage of the top-level tests |
 | coverage RX16=1 | The same for the 16-antenna build, per changed unit (make coverage-rx16 in the CI script) |
 | formal | SymbiYosys proofs on the 8- and 16-antenna builds |
