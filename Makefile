@@ -54,6 +54,8 @@ lint:
 	verilator --lint-only -Wall +define+OYX_RX16 $(LINT_WAIVERS) -f $(SIM_F) --top-module $(TOP)
 	slang -q -Werror -DOYX_RX16 -f $(SIM_F) --top $(TOP)
 	slang -q -Werror -DOYX_RX16 -DSYNTHESIS -f $(SIM_F) --top $(TOP)
+	verilator --lint-only -Wall -Wno-DECLFILENAME -Wno-UNUSEDSIGNAL +define+OYX_RX16 $(LINT_WAIVERS) \
+	  -f $(SIM_F) $(wildcard dv/tb/oyx_check_*.sv dv/tb/oyx_cover*.sv) --top-module $(TOP)
 	@echo "lint: verilator -Wall and slang on the 16-antenna build with IRC past 8 antennas (OYX_IRC16)"
 	verilator --lint-only -Wall +define+OYX_RX16 +define+OYX_IRC16 $(LINT_WAIVERS) -f $(SIM_F) --top-module $(TOP)
 	slang -q -Werror -DOYX_RX16 -DOYX_IRC16 -f $(SIM_F) --top $(TOP)
