@@ -185,8 +185,11 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   model accepts it by its setting kIrcMaxM in dv/model/oyx_model.h. Its unit
   testbenches and the 28 top-level tests of dv/tb/tests_rx16_irc.txt pass
   in make test, but its MAC array misses the clock (next item), so it is not
-  the default of the 16-antenna build yet. Neither 16-antenna variant has
-  been through make pnr or the gate-level checks. `make accuracy RX16=1`,
+  the default of the 16-antenna build yet. Its coverage has not been
+  measured, its new lines have no mutant rows, and make lint leaves out its
+  cover points, which give two width warnings in dv/tb/oyx_cover.sv there.
+  Neither 16-antenna variant has been through make pnr or the gate-level
+  checks. `make accuracy RX16=1`,
   `make ranges RX16=1` and `make corners RX16=1` run the MMSE, INTERP and
   IRC sets of 9 to 16 antennas (IRC on the model's task functions) and the
   IRC sets of up to 8 antennas. Every figure of the three meets its target
