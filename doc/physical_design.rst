@@ -682,13 +682,13 @@ RTL. Commit 0beb8fb is the release 1.2 RTL.
      - +48.7 / +30.6 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_lo
-     - 0beb8fb, netlist differs
-     - 22,632
-     - 1,190
-     - 2,738 um2
+     - f9e124f, same netlist
+     - 22,636
+     - 1,192
+     - 2,739 um2
      - 40.5%
-     - +543 / +1,393 ps
-     - +146 / +172 ps
+     - +540 / +1,398 ps
+     - +137 / +167 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_hi
      - 0beb8fb, same netlist
@@ -779,16 +779,15 @@ RTL. Commit 0beb8fb is the release 1.2 RTL.
      - +184 / +193 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 12
+``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 13
 of them are layouts of the current RTL. The other rows differ from it as
 follows:
 
-* oyx_filt, oyx_eq_rest and oyx_eq_mul_lo were laid out before the
-  16-antenna work, which added generate branches and widths derived from
-  MaxM to their files. At MaxM = 8 each keeps its gate counts by type in a
-  Yosys synthesis without ABC, but the mapped netlists differ (oyx_filt has
-  177 more cells at synthesis, and the cut of oyx_eq_mul_lo numbers its
-  port bits otherwise).
+* oyx_filt and oyx_eq_rest were laid out before the 16-antenna work, which
+  added generate branches and widths derived from MaxM to their files. At
+  MaxM = 8 each keeps its gate counts by type in a Yosys synthesis without
+  ABC, but the mapped netlists differ (oyx_filt has 177 more cells at
+  synthesis).
 * The whitening unit of 16 antennas added fields to the MAC request of
   oyx_wht, which the 8-antenna clients drive with zero, and per-lane copies
   of the array's controls. The parts of oyx_wht therefore differ from their
@@ -911,4 +910,8 @@ comparison.
    * - oyx_aug
      - 139 min
      - 11.8 GB
+     - 2
+   * - oyx_eq_mul_lo
+     - 24 min
+     - 6.8 GB
      - 2

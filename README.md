@@ -143,7 +143,7 @@ It runs the tests with `make --no-print-directory test`.
 | Error at 20 to 30 dB SNR, interpolation against nearest occasion, 100 to 500 Hz | lower | lower by 0.8 to 1.6 dB | accuracy |
 | The same at 0 Hz with exact H | equal | none of 190 PRBs differs | accuracy |
 | RTL lines hit | at least 90% | 99.3% | coverage |
-| RTL branches hit | at least 90% | 98.8% | coverage |
+| RTL branches hit | at least 90% | 98.7% | coverage |
 | Cover points | all | 143 of 143 reachable, 16 unreachable | coverage |
 | 16-antenna build: lines hit, each changed unit | at least 90% | 97.7% to 100% (oyx_wht lowest) | coverage RX16=1 |
 | 16-antenna build: branches hit, each changed unit | at least 90% | 90.0% to 100% (oyx_eq_mac lowest) | coverage RX16=1 |
@@ -248,11 +248,11 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   needs a cut that keeps the MAC array with the fold (physical design guide,
   section Parts of the whitening unit).
 - make pnr does not pass. 21 of its 22 units and parts are routed and pass,
-  and 12 of them are layouts of the current RTL: the netlist that make
+  and 13 of them are layouts of the current RTL: the netlist that make
   pnr's synthesis step gives on the commit laid out is the same as on the
-  current RTL (physical design guide, Layout results). The other nine
-  differ: oyx_filt, oyx_eq_rest and oyx_eq_mul_lo by the 16-antenna
-  generate branches, which keep their 8-antenna gate counts before mapping,
+  current RTL (physical design guide, Layout results). The other eight
+  differ: oyx_filt and oyx_eq_rest by the 16-antenna generate branches,
+  which keep their 8-antenna gate counts before mapping,
   and six parts of oyx_wht by the request fields and control copies of the
   16-antenna whitening unit (6 to 338 cells at synthesis). oyx_wht_rest
   fails (above), and lane 1 of oyx_qrd at two lanes is in no part.
