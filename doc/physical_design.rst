@@ -789,10 +789,12 @@ follows:
   ABC, but the mapped netlists differ (oyx_filt has 177 more cells at
   synthesis).
 * The whitening unit of 16 antennas added fields to the MAC request of
-  oyx_wht, which the 8-antenna clients drive with zero, and per-lane copies
-  of the array's controls. The parts of oyx_wht therefore differ from their
-  layouts by 6 cells (oyx_wht_stage, oyx_wht_factor_rest,
-  oyx_wht_factor_seq) to 338 cells (oyx_wht_mac_rest) at synthesis.
+  oyx_wht, which the 8-antenna clients drive with zero, and generate
+  branches to its MAC array. The parts of oyx_wht therefore differ from
+  their layouts by 6 cells (oyx_wht_stage, oyx_wht_factor_rest,
+  oyx_wht_factor_seq) to 338 cells (oyx_wht_mac_rest) at synthesis, as
+  compared on commit f9e124f. The per-lane controls of the 16-lane array
+  were added after that comparison.
 * oyx_wht_rest does not route after two layouts of its new cut (see Parts
   of the whitening unit).
 * Lane 1 of oyx_qrd at two lanes is in no part.

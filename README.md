@@ -253,8 +253,8 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   current RTL (physical design guide, Layout results). The other eight
   differ: oyx_filt and oyx_eq_rest by the 16-antenna generate branches,
   which keep their 8-antenna gate counts before mapping,
-  and six parts of oyx_wht by the request fields and control copies of the
-  16-antenna whitening unit (6 to 338 cells at synthesis). oyx_wht_rest
+  and six parts of oyx_wht by the request fields and generate branches of
+  the 16-antenna whitening unit (6 to 338 cells at synthesis). oyx_wht_rest
   fails (above), and lane 1 of oyx_qrd at two lanes is in no part.
 - The synthesis, gl-test and gl-reset figures are of commit c0f0018. The
   changes after it (the IQ buffer of oyx_eq in a module of its own, the
