@@ -743,13 +743,13 @@ RTL. Commit 0beb8fb is the release 1.2 RTL.
      - +64.6 / +41.6 ps
      - routed, no DRC, pass
    * - oyx_wht_factor_seq
-     - 0beb8fb, netlist differs
-     - 12,730
-     - 706
-     - 1,661 um2
-     - 41.1%
-     - +304 / +1,230 ps
-     - +48.6 / +28.1 ps
+     - f9e124f, same netlist
+     - 12,756
+     - 714
+     - 1,664 um2
+     - 41.2%
+     - +264 / +1,189 ps
+     - +51.4 / +31.2 ps
      - routed, no DRC, pass
    * - oyx_wht_mac_rest
      - 0beb8fb, netlist differs
@@ -779,7 +779,7 @@ RTL. Commit 0beb8fb is the release 1.2 RTL.
      - +184 / +193 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 14
+``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 15
 of them are layouts of the current RTL. The other rows differ from it as
 follows:
 
@@ -790,9 +790,9 @@ follows:
   synthesis).
 * The whitening unit of 16 antennas added fields to the MAC request of
   oyx_wht, which the 8-antenna clients drive with zero, and generate
-  branches to its MAC array. Five parts of oyx_wht therefore differ from
-  their layouts by 6 cells (oyx_wht_stage, oyx_wht_factor_seq) to 338
-  cells (oyx_wht_mac_rest) at synthesis, as compared on commit f9e124f. The per-lane controls of the 16-lane array
+  branches to its MAC array. Four parts of oyx_wht therefore differ from
+  their layouts by 6 cells (oyx_wht_stage) to 338 cells (oyx_wht_mac_rest)
+  at synthesis, as compared on commit f9e124f. The per-lane controls of the 16-lane array
   were added after that comparison.
 * oyx_wht_rest does not route after two layouts of its new cut (see Parts
   of the whitening unit).
@@ -823,9 +823,9 @@ side with up to 27 GB of swap in use. The rows of oyx_pack, oyx_qrd_rest,
 oyx_wht_factor_rest and oyx_wht_stage come from a later round of five
 layouts beside two syntheses and the tests, with up to 11 GB of swap in
 use, in which the layouts ran at a raised priority. oyx_qrd_lane,
-oyx_eq_mac_rest, oyx_fbuf, oyx_eq_mul_lo and oyx_wht_factor_rest (the
-second layout, on commit f9e124f) routed at the end of that round, when
-fewer jobs ran. The route of oyx_aug in that round was stopped for 23 minutes
+oyx_eq_mac_rest, oyx_fbuf, oyx_eq_mul_lo, oyx_wht_factor_seq and
+oyx_wht_factor_rest (the second layout, on commit f9e124f) routed at the
+end of that round, when fewer jobs ran. The route of oyx_aug in that round was stopped for 23 minutes
 while memory ran short. Earlier layouts with more threads are given for
 comparison.
 
@@ -854,8 +854,8 @@ comparison.
      - 5.6 GB
      - 2
    * - oyx_wht_factor_seq
-     - 144 min
-     - 4.5 GB
+     - 46 min
+     - 6.4 GB
      - 2
    * - oyx_wht_mul_lo
      - 92 min

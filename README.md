@@ -248,11 +248,11 @@ build has been synthesized whole (make synth RX16=1) but not laid out.
   needs a cut that keeps the MAC array with the fold (physical design guide,
   section Parts of the whitening unit).
 - make pnr does not pass. 21 of its 22 units and parts are routed and pass,
-  and 14 of them are layouts of the current RTL: the netlist that make
+  and 15 of them are layouts of the current RTL: the netlist that make
   pnr's synthesis step gives on the commit laid out is the same as on the
-  current RTL (physical design guide, Layout results). The other seven
+  current RTL (physical design guide, Layout results). The other six
   differ: oyx_filt and oyx_eq_rest by the 16-antenna generate branches,
-  which keep their 8-antenna gate counts before mapping, and five parts of
+  which keep their 8-antenna gate counts before mapping, and four parts of
   oyx_wht by the request fields and generate branches of the 16-antenna
   whitening unit (6 to 338 cells at synthesis). oyx_wht_rest
   fails (above), and lane 1 of oyx_qrd at two lanes is in no part.
