@@ -247,7 +247,7 @@ module oyx_wht_factor_exact
   // The sums and the held partial stay below 2^51
   `OYX_ASSERT(
       SumInRange,
-      req_valid_i |-> ((req_value_i.re[AccW-1:50] == {(AccW - 50) {req_value_i.re[50]}}) && (req_value_i.im[AccW-1:50] == {(AccW - 50) {req_value_i.im[50]}})))
+      req_valid_i |-> ((req_value_i.re[AccW-1:FactorSumW-1] == {(AccW - FactorSumW + 1) {req_value_i.re[FactorSumW-1]}}) && (req_value_i.im[AccW-1:FactorSumW-1] == {(AccW - FactorSumW + 1) {req_value_i.im[FactorSumW-1]}})))
   `OYX_ASSERT(PivotInRange, piv_valid_o |-> (piv_f_o >= RsqW'(1 << 22)))
   `OYX_ASSERT(PivotIsReal, (req_valid_i && req_pivot_i) |-> !req_cross_i)
 

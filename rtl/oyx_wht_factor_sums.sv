@@ -297,8 +297,10 @@ module oyx_wht_factor_sums
   always_comb begin
     sums_in_range = 1'b1;
     for (int l = 0; l < MacLanes; l++) begin
-      sums_in_range &= (sums_i[l].re[AccW-1:50] == {(AccW - 50) {sums_i[l].re[50]}});
-      sums_in_range &= (sums_i[l].im[AccW-1:50] == {(AccW - 50) {sums_i[l].im[50]}});
+      sums_in_range &= (sums_i[l].re[AccW-1:FactorSumW-1] ==
+                        {(AccW - FactorSumW + 1) {sums_i[l].re[FactorSumW-1]}});
+      sums_in_range &= (sums_i[l].im[AccW-1:FactorSumW-1] ==
+                        {(AccW - FactorSumW + 1) {sums_i[l].im[FactorSumW-1]}});
     end
   end
 

@@ -18,6 +18,9 @@ package oyx_wht_pkg;
   localparam int unsigned WxW = 24;
   localparam int unsigned ProdW = CoefW + MacSampleW + 2;
   localparam int unsigned AccW = 56;
+  // Signed width of the factor sums, whose magnitude stays below 2^51 with L
+  // saturated and up to 15 cross terms of 2^47 in a row
+  localparam int unsigned FactorSumW = 52;
   // Accumulator bits that the fold and the whitening read
   localparam int unsigned ShortAccW = 46;
   localparam int unsigned HalfShift = 12;
