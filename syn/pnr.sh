@@ -44,21 +44,21 @@ listed() {
   return 1
 }
 
-# Commit of the RTL and cut, with a mark when the work tree changed them
+# Commit of the RTL, cut and constraints, with a mark when the work tree changed them
 rtl_commit() {
   local commit
   commit=$(git rev-parse --short HEAD 2>/dev/null) || {
     echo unknown
     return
   }
-  if [ -n "$(git status --porcelain -- rtl syn/config.mk syn/cut.tcl 2>/dev/null)" ]; then
+  if [ -n "$(git status --porcelain -- rtl syn/config.mk syn/cut.tcl syn/constraint.sdc 2>/dev/null)" ]; then
     commit="$commit+changes"
   fi
   echo "$commit"
 }
 
-# The commit a unit was laid out on, or current when its RTL and cut are
-# those checked out
+# The commit a unit was laid out on, or current when its RTL, cut and
+# constraints are those checked out
 layout_commit() {
   local file=$1/logs/asap7/$2/base/rtl_commit commit path
   if [ ! -f "$file" ]; then
@@ -66,7 +66,7 @@ layout_commit() {
     return
   fi
   commit=$(cat "$file")
-  for path in rtl syn/config.mk syn/cut.tcl; do
+  for path in rtl syn/config.mk syn/cut.tcl syn/constraint.sdc; do
     if [ "$(git rev-parse -q --verify "$commit:$path" 2>/dev/null)" != \
       "$(git rev-parse -q --verify "HEAD:$path" 2>/dev/null)" ]; then
       echo "$commit"
