@@ -121,7 +121,7 @@ The released block keeps EqLayersPerCycle and DemapLayers at their default
 of 2 and QrdLanes at its default of 8. Smaller values serve only a layout at
 reduced size (microarchitecture document, sections QR engine and Reduced
 equalizer for layout), and a build with QrdLanes below 8 takes only jobs with
-N up to QrdLanes.
+N up to QrdLanes. CONFIG does not change with these parameters.
 
 Reset
 ~~~~~
@@ -132,9 +132,11 @@ second rising edge after rst_ni rises. While the internal reset is active,
 apb_pready_o is low, and every AXI valid and ready output is low, so no port
 accepts a transfer. An APB or AXI transfer that starts in the first cycle
 after the internal reset ends completes normally. An APB access phase whose
-setup cycle fell in reset completes in the second cycle after the internal
-reset ends, with PSLVERR, zero read data and no effect. The descriptor queue and
-the completion queue are empty after reset, and no record survives a reset.
+setup cycle fell in reset, or that was under way when rst_ni was asserted (a
+push waiting for the copy, for example), completes in the second cycle after
+the internal reset ends, with PSLVERR, zero read data and no effect. The
+descriptor queue and the completion queue are empty after reset, and no
+record survives a reset.
 The system must reset the AXI interconnect port together with the block,
 because bursts in flight are abandoned.
 
@@ -170,7 +172,7 @@ DESC_PUSH, CMPL_POP, IRQ_STATUS and the read-only registers, and it does not
 set IRQ_STATUS.OVERFLOW. A transfer with PSLVERR changes no state other than
 the overflow bit of a refused push. A write with all four strobes to a
 read-only register is ignored and completes without PSLVERR. Reads of
-write-only locations return zero.
+write-only locations return zero and have no other effect.
 
 AXI protocol
 ~~~~~~~~~~~~
@@ -285,7 +287,8 @@ All registers are 32 bits wide. Offsets are byte offsets on the APB port.
      - 
      - Remove the oldest completion record
 
-Every other offset is unmapped and answers with PSLVERR.
+Every other offset is unmapped and answers with PSLVERR. Bits that this
+document does not assign to a field read as zero and ignore writes.
 
 CTRL
 ~~~~
@@ -318,10 +321,9 @@ CTRL
      - W1
      - Clear the three performance counters
 
-Bits 1 to 4 read as zero. Writing 0 to them has no effect. Bits 31:5 are
-reserved, read as zero and ignore writes. Every write to CTRL also writes
-ENABLE from bit 0, so keep bit 0 set in a command write if the queue is to
-keep running.
+Bits 1 to 4 read as zero. Writing 0 to them has no effect. Every write to
+CTRL also writes ENABLE from bit 0, so keep bit 0 set in a command write if
+the queue is to keep running.
 
 STATUS
 ~~~~~~
@@ -374,8 +376,6 @@ you push a descriptor.
    * - 12:8
      - MAX_N
      - 8 in both builds
-
-Every other bit reads as zero.
 
 IRQ_STATUS and IRQ_ENABLE
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -729,7 +729,8 @@ A task is one PRB and occasion of a job. SAT_COUNT, SINGULAR_COUNT and
 FLOORED_COUNT follow the definitions of the microarchitecture document,
 section Arithmetic. An INVALID_DESCRIPTOR or FLUSHED record carries the tag
 and zero in every other field. For a job killed by an AXI error, ABORT or
-SOFT_RESET, words 2 to 6 are undefined. Word 6 is zero for an MMSE job. Reserved bits read as zero.
+SOFT_RESET, words 2 to 5 are undefined, and word 6 is zero for an MMSE job
+and undefined for an IRC job.
 
 .. list-table::
    :header-rows: 1
@@ -802,8 +803,9 @@ boundary unless a beat before it has already failed.
 CTRL.ABORT kills every started job whose record has not been posted by the
 end of the cycle of the write, including a job that has started but has no
 work in flight yet. Queued descriptors then start normally. CTRL.FLUSH
-completes every queued, unstarted descriptor with FLUSHED, in push order
-behind the started jobs, whether ENABLE is set or not.
+completes every queued, unstarted descriptor with FLUSHED, an invalid one
+included, in push order behind the started jobs, whether ENABLE is set or
+not.
 
 CTRL.SOFT_RESET kills every started job with status SOFT_RESET, flushes the
 queue as FLUSH does, and sets STATUS.SOFT_RESET_ACTIVE. While it is set,
@@ -833,6 +835,9 @@ Requests that meet
      - The job starts and is killed, with status ABORTED or SOFT_RESET
    * - FLUSH and the start of a queued job
      - The job starts and runs normally
+   * - FLUSH or SOFT_RESET in the cycle before an INVALID_DESCRIPTOR record
+       is posted
+     - The record keeps its status
    * - ABORT or SOFT_RESET and an AXI error of one job
      - The AXI error status is reported
    * - PERF_CLEAR and a counter increment

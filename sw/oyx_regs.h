@@ -78,7 +78,7 @@
 #define OYX_DESC_TAG_MASK 0x0000FFFFu
 #define OYX_DESC_IRQ (1u << 16)
 
-/* Descriptor word 1, shape */
+/* Descriptor word 1, shape. M runs up to CONFIG.MAX_M, and 16 is written as 0. */
 #define OYX_DESC_M_SHIFT 0u
 #define OYX_DESC_M_MASK 0x0000000Fu
 #define OYX_DESC_N_SHIFT 4u
@@ -133,7 +133,6 @@
   (((weight) << OYX_DESC_WEIGHT_SHIFT(s)) & OYX_DESC_WEIGHT_MASK(s))
 
 /* Descriptor limits */
-#define OYX_MAX_M 8u
 #define OYX_MAX_S 14u
 #define OYX_NUM_PRB 273u
 #define OYX_H_ALIGN 32u
