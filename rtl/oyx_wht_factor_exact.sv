@@ -244,7 +244,8 @@ module oyx_wht_factor_exact
 
   assign unused = ^{exact_im_q[HalfShift-1:0], exact_re_q[HalfShift-1:0], fread_data_i, item_3_q};
 
-  // The sums and the held partial stay below 2^51
+  // The sums stay below 2^51. The held partial is left out, because a negative
+  // diagonal entry takes it down to about -2^53.
   `OYX_ASSERT(
       SumInRange,
       req_valid_i |-> ((req_value_i.re[AccW-1:FactorSumW-1] == {(AccW - FactorSumW + 1) {req_value_i.re[FactorSumW-1]}}) && (req_value_i.im[AccW-1:FactorSumW-1] == {(AccW - FactorSumW + 1) {req_value_i.im[FactorSumW-1]}})))
