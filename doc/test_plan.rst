@@ -1819,11 +1819,26 @@ build. The largest M of an IRC job in the model (kIrcMaxM in
    * - ``rx16_irc_identity_vs_mmse``
      - R = s2 I against the MMSE job at s2 on the same H and samples, within
        -40 dB through the model, then both bit-exact on the block
+   * - ``rx16_irc_row_sum_16x2``
+     - a one-PRB 16 x 2 QPSK job of one symbol, with H and IQ of random
+       12-bit parts and an R of 1,000,000 on the diagonal, 2^31 - 1 in both
+       parts of entries (15, 0) to (15, 14) and zero elsewhere. Every L word
+       of row 15 saturates, so its pivot sum passes 2^50, and the job must
+       be OK and bit-exact
+   * - ``rx16_irc_row_sum_sweep``
+     - the same kind of R back to back with the full-scale row at 11 of
+       M = 12, 12 of M = 13, 14 of M = 15 and 12, 14 and 15 of M = 16, at
+       2^31 - 1, -(2^31 - 1) and 2^20, then an ordinary 16 x 8 IRC job
    * - ``rx16_irc_err_cov_{first,middle,last}_{slverr,decerr}``,
        ``rx16_irc_err_h_{slverr,decerr}``
      - an error on beat 0, 17 or 33 of the 34 covariance beats, or on an H
        beat, of a 16 x 8 slot job in mid-slot, with jobs behind it and a
        bit-exact job after
+   * - ``rx16_irc_row_sum_cov_slverr``
+     - SLVERR on one of beats 19 to 22, which hold row 12, of a 13 x 4
+       covariance item whose row 12 is at 2^31 - 1, at four beats and PRBs.
+       Each job must end with AXI_READ_ERROR and the FAIL_ADDR of its burst,
+       and the ordinary 13 x 4 IRC job after it must be bit-exact
    * - ``rx16_irc_abort_two_factors``, ``rx16_irc_soft_reset_two_factors``
      - the kill comes once the covariance of a PRB is in while the LLRs of
        at least one earlier PRB are not all requested, so that two factors
@@ -1834,6 +1849,11 @@ build. The largest M of an IRC job in the model (kIrcMaxM in
 
 The stand-in starts a job only when the one ahead has ended, so the checks
 that jobs behind a read error have started apply to the RTL alone.
+
+The three ``rx16_irc_row_sum_`` tests check on the model that the sum of
+abs(L)^2 over the full-scale row reaches at least 2^50, and fail otherwise.
+The bound of the microarchitecture document, section Whitening at
+MaxM = 16, is 2^51.
 
 ``make accuracy RX16=1`` and ``make corners RX16=1`` measure the 16-antenna
 IRC set and its corners against floating point:

@@ -1649,4 +1649,221 @@ TB_TEST(rx16_irc_meet_soft_reset_cov_error, 8000000) {
   kill_meets_cov_error(env, kCtrlSoftReset);
 }
 
+
+// Covariances whose off-diagonal entries of one late row are at full scale over a small
+// diagonal, so that every L word of that row saturates and the row's pivot sum passes 2^50
+
+namespace {
+
+constexpr int32_t kWildDiagonal = 1000000;
+constexpr int32_t kWildMax = 0x7FFFFFFF;
+constexpr int64_t kL24Max = (int64_t{1} << 23) - 1;
+constexpr int64_t kL24Min = -(int64_t{1} << 23);
+
+struct WildRow {
+  int m;
+  int n;
+  int row;
+  int32_t value;
+};
+
+// Largest sum over k of abs(L[i][k])^2 of any row of any factor the model forms. Only the
+// wild row has nonzero L words, so the sum of their squares is that row's pivot sum.
+class RowSumProbe : public oyx::RangeProbe {
+ public:
+  void note(const char* name, int64_t value) override {
+    const std::string quantity = name;
+    if (quantity == "irc_e") {
+      sum_ = 0;
+    } else if (quantity == "irc_L") {
+      const int64_t word = std::clamp(value, kL24Min, kL24Max);
+      sum_ += word * word;
+      largest_ = std::max(largest_, sum_);
+    }
+  }
+
+  int64_t largest() const { return largest_; }
+
+ private:
+  int64_t sum_ = 0;
+  int64_t largest_ = 0;
+};
+
+class RowSumScope {
+ public:
+  explicit RowSumScope(RowSumProbe* probe) { oyx::set_range_probe(probe); }
+  ~RowSumScope() { oyx::set_range_probe(nullptr); }
+  RowSumScope(const RowSumScope&) = delete;
+  RowSumScope& operator=(const RowSumScope&) = delete;
+};
+
+uint32_t random_12_bit_sample(Env& env) {
+  const uint32_t re = static_cast<uint16_t>(static_cast<int16_t>(env.rng.range(-2048, 2047)));
+  const uint32_t im = static_cast<uint16_t>(static_cast<int16_t>(env.rng.range(-2048, 2047)));
+  return re | (im << 16);
+}
+
+// Write H and IQ of random 12-bit parts on every PRB of a placed job
+void write_random_h_and_iq(Env& env, const JobSpec& spec) {
+  const int occasions = spec.two_occ ? 2 : 1;
+  const int pitch = iq_pitch(spec.m);
+  for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
+    for (int occ = 0; occ < occasions; ++occ) {
+      const uint32_t addr = h_item_addr(spec, prb, occ);
+      for (int entry = 0; entry < spec.m * spec.n; ++entry) {
+        env.memory.write32(addr + 4 * static_cast<uint32_t>(entry), random_12_bit_sample(env));
+      }
+    }
+    for (int sym = 0; sym < spec.s; ++sym) {
+      const uint32_t addr = iq_item_addr(spec, prb, sym);
+      for (int sample = 0; sample < kRePerPrb * pitch; ++sample) {
+        env.memory.write32(addr + 4 * static_cast<uint32_t>(sample), random_12_bit_sample(env));
+      }
+    }
+  }
+}
+
+// Write the whole covariance item of one PRB: the diagonal at 1,000,000, the entries left
+// of the diagonal in `row` at `value` in both parts, and zero elsewhere
+void write_wild_covariance(Memory& memory, const JobSpec& spec, int prb, int row, int32_t value) {
+  const uint32_t addr = noise_item_addr(spec, prb);
+  for (int i = 0; i < spec.m; ++i) {
+    for (int j = 0; j <= i; ++j) {
+      const int32_t re = i == j ? kWildDiagonal : i == row ? value : 0;
+      const int32_t im = i != j && i == row ? value : 0;
+      memory.write32(addr + covariance_offset(i, j), static_cast<uint32_t>(re));
+      memory.write32(addr + covariance_offset(i, j) + 4, static_cast<uint32_t>(im));
+    }
+  }
+}
+
+std::string wild_value_name(int32_t value) {
+  switch (value) {
+    case kWildMax:
+      return "2^31 - 1";
+    case -kWildMax:
+      return "-(2^31 - 1)";
+    case 1 << 20:
+      return "2^20";
+    default:
+      return fmt("%d", value);
+  }
+}
+
+// Add a placed job whose PRBs `first_wild` to `last_wild` carry the wild row and the others
+// a random diagonal covariance, and check on the model that the wild row's sum passes 2^50
+int add_wild_job(Env& env, const JobSpec& spec, const WildRow& wild, int first_wild,
+                 int last_wild) {
+  write_random_h_and_iq(env, spec);
+  for (int prb = spec.prb_start; prb < spec.prb_start + spec.prb_count; ++prb) {
+    if (prb >= first_wild && prb <= last_wild) {
+      write_wild_covariance(env.memory, spec, prb, wild.row, wild.value);
+    } else {
+      const uint32_t addr = noise_item_addr(spec, prb);
+      for (int i = 0; i < spec.m; ++i) {
+        for (int j = 0; j <= i; ++j) {
+          const uint32_t diagonal = static_cast<uint32_t>(env.rng.range(1 << 16, 1 << 24));
+          env.memory.write32(addr + covariance_offset(i, j), i == j ? diagonal : 0);
+          env.memory.write32(addr + covariance_offset(i, j) + 4, 0);
+        }
+      }
+    }
+  }
+
+  RowSumProbe probe;
+  int job = 0;
+  {
+    RowSumScope scope(&probe);
+    job = add_with_truth(env, spec, JobTruth{});
+  }
+  const double bits = probe.largest() > 0 ? std::log2(static_cast<double>(probe.largest())) : 0.0;
+  env.log.info(fmt("%s: row %d at %s over a diagonal of 1,000,000 in PRBs %d to %d, model "
+                   "row sum 2^%.2f, %d diagonal PRBs",
+                   env.jobs[job].spec.describe().c_str(), wild.row,
+                   wild_value_name(wild.value).c_str(), first_wild, last_wild, bits,
+                   env.jobs[job].expected.irc_diag_count));
+  if (probe.largest() < (int64_t{1} << 50)) {
+    env.log.error(fmt("the wild row %d of M = %d reaches only 2^%.2f in the model, not 2^50",
+                      wild.row, wild.m, bits));
+  }
+  return job;
+}
+
+JobSpec wild_shape(Env& env, const WildRow& wild, int qm, int s, int prb_count) {
+  JobSpec spec = irc_shape(wild.m, wild.n, qm, s, random_start(env, prb_count), prb_count);
+  place(spec, env.next_window(), env.rng);
+  return spec;
+}
+
+}  // namespace
+
+// The 16x2 job whose row 15 of 2^31 - 1 took the factor sum past 2^50
+
+TB_TEST(rx16_irc_row_sum_16x2, 2000000) {
+  require_irc16(env);
+  env.write(kRegCtrl, kCtrlEnable);
+  const WildRow wild{16, 2, 15, kWildMax};
+  const JobSpec spec = wild_shape(env, wild, 2, 1, 1);
+  const int job = add_wild_job(env, spec, wild, spec.prb_start, spec.prb_start);
+  env.push(job);
+  env.wait_all(kTimeout, "16x2 IRC job with a full-scale row 15");
+}
+
+// Wild rows at M of 12, 13, 15 and 16 with both signs and at 2^20, back to back
+
+TB_TEST(rx16_irc_row_sum_sweep, 4000000) {
+  require_irc16(env);
+  env.write(kRegCtrl, kCtrlEnable);
+  const WildRow cases[] = {
+      {12, 4, 11, kWildMax},  {13, 8, 12, kWildMax},  {15, 3, 14, kWildMax},
+      {16, 8, 12, kWildMax},  {16, 5, 14, kWildMax},  {16, 2, 15, -kWildMax},
+      {16, 1, 15, 1 << 20},   {12, 6, 11, -kWildMax}, {13, 2, 12, -kWildMax},
+      {16, 8, 15, 1 << 20},
+  };
+  for (const WildRow& wild : cases) {
+    const int s = static_cast<int>(env.rng.range(1, 2));
+    const int count = static_cast<int>(env.rng.range(1, 2));
+    const JobSpec spec = wild_shape(env, wild, random_qm(env), s, count);
+    wait_queue_room(env, 1);
+    env.push(add_wild_job(env, spec, wild, spec.prb_start, spec.prb_start + count - 1));
+  }
+  JobSpec after = irc_shape(16, 8, random_qm(env), 2, random_start(env, 2), 2, 1);
+  draw_interference(env, after, Covariance::kEstimated);
+  push_job(env, after);
+  env.wait_all(kTimeout * 11, "IRC jobs with full-scale late rows");
+}
+
+// SLVERR on a beat of row 12 of the one covariance item of a 13-antenna job whose row 12 is
+// at full scale, then an ordinary 13-antenna IRC job that must be bit-exact
+
+TB_TEST(rx16_irc_row_sum_cov_slverr, 4000000) {
+  require_irc16(env);
+  env.write(kRegCtrl, kCtrlEnable);
+  const WildRow wild{13, 4, 12, kWildMax};
+
+  // Beats 19 to 22 of the 23 hold entries of row 12 (bytes 624 to 727)
+  struct Site {
+    int prb_index;
+    int beat;
+  };
+  const Site sites[] = {{0, 19}, {0, 22}, {2, 20}, {1, 21}};
+  for (const Site& site : sites) {
+    const JobSpec spec = wild_shape(env, wild, random_qm(env), 2, 4);
+    const int prb = spec.prb_start + site.prb_index;
+    const uint32_t addr =
+        noise_item_addr(spec, prb) + kBeatBytes * static_cast<uint32_t>(site.beat);
+    env.axi.add_error(ErrorRange{addr, addr, kRespSlverr, true, false});
+    const int job = add_wild_job(env, spec, wild, prb, prb);
+    env.expect_killed(job, oyx::kStatusAxiReadError);
+    env.log.info(fmt("SLVERR on covariance beat %d of PRB %d at 0x%08x", site.beat, prb, addr));
+    env.push(job);
+
+    JobSpec next = irc_shape(13, 4, random_qm(env), 2, random_start(env, 2), 2, 1);
+    draw_interference(env, next, Covariance::kEstimated);
+    push_job(env, next);
+    env.wait_all(kTimeout * 2, "13x4 IRC job killed by SLVERR and the job after it");
+    env.axi.clear_errors();
+  }
+}
+
 }  // namespace tb
