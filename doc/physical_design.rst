@@ -112,19 +112,33 @@ each.
 Constraints
 -----------
 
-Every input and output gets a delay of at most 20% and at least 5% of the
-period, so a path from or to a port keeps 80% of the cycle and hold is
-checked against an early arrival. The reset input is timed like any other,
-because its release is synchronized inside the block. Inputs are driven by a
-BUFx2 cell and outputs carry a load of 3.9 fF.
+Every input and output gets a maximum delay of 20% of the period, so a path
+from or to a port keeps 80% of the cycle. The ports of the block (APB, AXI,
+interrupt and reset) also get a minimum delay of 5%, so hold is checked
+against an early arrival. The reset input is timed like any other, because
+its release is synchronized inside the block. Inputs are driven by a BUFx2
+cell and outputs carry a load of 3.9 fF.
 
-When a unit is laid out alone, an input that comes from another unit gets
-100 ps more minimum delay, for the clock insertion delay of the register
-that drives it. This is below the earliest register clock that the trees of
-oyx_dma, oyx_fbuf and oyx_pack reach at BC (103 ps in oyx_pack). The reset,
-APB and AXI ports keep the 5%, so the whole block is timed as before. A part
-gets the same budgets on its ports as a unit, so a path that crosses a cut
-between two parts is given 20% of the period outside the part on each side.
+When a unit or part is laid out alone, its clock tree reaches the registers
+about 200 ps after the clock port at WC and 70 to 100 ps after it at BC.
+A fixed minimum delay cannot fit both ends of a path between two units at
+both corners, so the ports between units are timed from the clock arrival at
+a reference flop of the unit instead of from the clock edge. The reference
+is the first flop by instance name. An input from another unit may change
+20 ps after the clock reaches the reference flop, and an output that another
+unit reads must not change before then, so the flow adds hold buffers to an
+output that would change earlier. A flop output through its output buffer
+takes about 55 ps at BC, so most outputs meet this without a buffer. The
+maximum delays of these ports are taken from the reference flop in the same
+way. ``syn/constraint.sdc`` lists, for oyx_regs and oyx_dma, the ports that
+are ports of the block, and these keep the budgets above.
+
+Both ends of a path between two units are then checked against the same
+instant, so the hold checks of the two layouts together cover the path. This
+holds only if the clock tree of the top level, which is not laid out, brings
+the clock to the reference flops of all units at the same time. The setup
+budgets do not compose in this way, because each side of such a path may
+use 80% of the cycle (known issues in the README).
 
 Before placement only data paths are timed, because the resets are not
 buffered until the layout builds their tree. ``syn/synth_report.tcl``
