@@ -1393,6 +1393,11 @@ Resets
        is held past it (PSLVERR, no effect)
      - ``reg_reset_held_access``
      -
+   * - rst_ni asserted in the access phase of a push that waits for the copy,
+       and of a read, held past the reset (PSLVERR and zero read data in the
+       second cycle after the internal reset, nothing queued)
+     - ``reg_reset_during_push_wait``
+     -
    * - Soft reset in mid-traffic
      - ``soft_reset_mid_job``, ``soft_reset_four_jobs``,
        ``kill_in_write_burst_soft_reset``, ``kill_write_burst_sweep``,
@@ -1510,6 +1515,11 @@ Registers, queues and the bus
    * - FLUSH
      - ``flush_queue``, ``limits_flush_soft_reset``
      - ``record_cg.status.flushed``
+   * - FLUSH and SOFT_RESET behind a running job, with invalid descriptors
+       queued between valid ones (FLUSHED records with the tag alone, in push
+       order)
+     - ``flush_invalid_descriptor``
+     -
    * - ENABLE cleared while a descriptor waits for a job slot
      - ``enable_clear_before_post``
      -

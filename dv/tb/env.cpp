@@ -102,12 +102,14 @@ void Env::run(uint64_t cycles) {
   }
 }
 
-void Env::set_reset(bool asserted) {
+void Env::set_reset(bool asserted, bool keep_access) {
   rst_n_ = !asserted;
   if (asserted) {
     edges_since_release_ = 0;
     axi.reset();
-    apb.abandon();
+    if (!keep_access) {
+      apb.abandon();
+    }
   }
 }
 

@@ -180,7 +180,8 @@ class Env {
   // Clock and reset
   void tick();
   void run(uint64_t cycles);
-  void set_reset(bool asserted);
+  // keep_access leaves an APB access open across the assertion of rst_ni
+  void set_reset(bool asserted, bool keep_access = false);
   bool in_reset() const { return !rst_n_ || edges_since_release_ < 2; }
   void reset(int cycles = 5);
 

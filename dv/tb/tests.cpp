@@ -408,6 +408,93 @@ TB_TEST(reg_reset_held_access, 400000) {
   run_job(env, tiny_job(env, false), "job after reset");
 }
 
+namespace {
+
+// Release a reset that an open access was held through, then check that the
+// access ends in the second cycle after the internal reset with PSLVERR and
+// zero read data
+void expect_refused_after_reset(Env& env, const std::string& what) {
+  env.run(3);
+  env.set_reset(false);
+  while (env.in_reset()) {
+    env.tick();
+    if (!env.apb.busy()) {
+      env.log.error(fmt("%s completed in reset", what.c_str()));
+      throw TestAbort();
+    }
+  }
+  env.tick();
+  if (!env.apb.busy()) {
+    env.log.error(fmt("%s completed in the first cycle after reset, expected the second",
+                      what.c_str()));
+  } else {
+    env.tick();
+    if (env.apb.busy()) {
+      env.log.error(fmt("%s still open in the second cycle after reset", what.c_str()));
+      int guard = 0;
+      while (env.apb.busy()) {
+        env.tick();
+        if (++guard > 64) {
+          env.log.error(fmt("%s never completed", what.c_str()));
+          throw TestAbort();
+        }
+      }
+    }
+  }
+  env.forget_pending();
+  if (!env.apb.slverr() || env.apb.rdata() != 0) {
+    env.log.error(fmt("%s ended with PSLVERR %d and PRDATA 0x%08x, expected PSLVERR and 0",
+                      what.c_str(), env.apb.slverr() ? 1 : 0, env.apb.rdata()));
+  }
+}
+
+// Check that nothing was queued or posted by a refused access
+void expect_empty_queues(Env& env, const std::string& when) {
+  env.expect_reg(kRegStatus, 0, when + ", STATUS");
+  env.expect_reg(kRegEntries, 0, when + ", ENTRIES");
+  env.expect_reg(kRegIrqStatus, 0, when + ", IRQ_STATUS");
+  env.expect_reg(kRegCmplBase, 0, when + ", CMPL0");
+}
+
+}  // namespace
+
+TB_TEST(reg_reset_during_push_wait, 400000) {
+  env.apb.wait_bound = [](bool, uint16_t) { return 64; };
+  env.write(kRegIrqEnable, 0x5);
+
+  // Push twice back to back, so the second push waits for the copy
+  env.log.info("resetting while a push waits for the copy of the previous one");
+  env.push(env.add_job(tiny_job(env, false)));
+  env.apb.start(true, kRegDescPush, env.rng.u32());
+  env.run(3);
+  if (!env.apb.in_access() || env.apb.waited() < 2) {
+    env.log.error(fmt("second push is not waiting for the copy (%d wait states so far)",
+                      env.apb.waited()));
+    throw TestAbort();
+  }
+  env.set_reset(true, true);
+  expect_refused_after_reset(env, "push held across reset");
+  expect_empty_queues(env, "after the refused push");
+
+  // Enable and check that no descriptor starts or posts
+  env.write(kRegCtrl, kCtrlEnable);
+  env.run(200);
+  expect_empty_queues(env, "200 cycles after enabling");
+  env.write(kRegCtrl, 0);
+
+  // Reads never wait, so assert rst_ni in the access phase of one instead
+  env.log.info("resetting in the access phase of a read of ID");
+  env.apb.start(false, kRegId, 0);
+  env.tick();
+  env.set_reset(true, true);
+  expect_refused_after_reset(env, "read held across reset");
+  expect_empty_queues(env, "after the refused read");
+  env.apb.wait_bound = [](bool, uint16_t) { return 0; };
+
+  env.log.info("running a job after the refused accesses");
+  run_job(env, tiny_job(env, false), "job after reset");
+}
+
 TB_TEST(status_levels, 2000000) {
   env.strict_levels = true;
   env.log.info("valid and invalid descriptors; STATUS levels must add up to ENTRIES");
@@ -1052,6 +1139,95 @@ TB_TEST(flush_queue, 2000000) {
   env.expect_reg(kRegStatus, 0, "STATUS after the flush");
   env.log.info("running a job after the flush");
   run_job(env, tiny_job(env, false), "job after the flush");
+}
+
+namespace {
+
+// Start a long job and wait until it writes LLRs
+int start_writing_job(Env& env) {
+  env.write(kRegCtrl, kCtrlEnable);
+  JobSpec spec = job_shape(2, 2, 4, 14, 60, 40);
+  place(spec, env.next_window(), env.rng);
+  const int job = env.add_job(spec);
+  const uint64_t beats = env.axi.stats.write_beats + 20;
+  env.push(job);
+  const uint64_t deadline = env.cycle() + env.scaled(kJobTimeout);
+  while (env.axi.stats.write_beats < beats && env.cycle() < deadline) {
+    env.tick();
+  }
+  if (env.axi.stats.write_beats < beats) {
+    env.log.error("the long job never started writing");
+    throw TestAbort();
+  }
+  return job;
+}
+
+// Check that every queued descriptor posted FLUSHED with the tag alone, in
+// push order, behind the record of the running job
+void check_flushed(Env& env, int running, const std::vector<int>& queued) {
+  uint64_t last = env.jobs[running].pop_cycle;
+  for (const int index : queued) {
+    const Job& job = env.jobs[index];
+    if (!job.popped) {
+      env.log.error(fmt("no record for %s", job.spec.describe().c_str()));
+      continue;
+    }
+    const uint32_t word0 = job.spec.tag | (static_cast<uint32_t>(oyx::kStatusFlushed) << 16);
+    if (job.record[0] != word0) {
+      env.log.error(fmt("record of %s: word 0 is 0x%08x, expected 0x%08x",
+                        job.spec.describe().c_str(), job.record[0], word0));
+    }
+    for (int word = 1; word < 8; ++word) {
+      if (job.record[word] != 0) {
+        env.log.error(fmt("record of %s: word %d is 0x%08x, expected 0",
+                          job.spec.describe().c_str(), word, job.record[word]));
+      }
+    }
+    if (job.pop_cycle <= last) {
+      env.log.error(fmt("record of %s was popped out of push order", job.spec.describe().c_str()));
+    }
+    last = job.pop_cycle;
+  }
+}
+
+}  // namespace
+
+TB_TEST(flush_invalid_descriptor, 8000000) {
+  for (const uint32_t command : {kCtrlFlush, kCtrlSoftReset}) {
+    const bool soft = command == kCtrlSoftReset;
+    const int running = start_writing_job(env);
+
+    // Queue valid and invalid descriptors alternately with ENABLE clear
+    env.log.info(fmt("queueing valid and invalid descriptors behind a running job, then %s",
+                     soft ? "SOFT_RESET" : "FLUSH"));
+    env.write(kRegCtrl, 0);
+    std::vector<int> queued;
+    for (int count = 0; count < 5; ++count) {
+      const int job = env.add_job(count % 2 == 1 ? invalid_job(env) : tiny_job(env, true));
+      env.jobs[job].expected_status = oyx::kStatusFlushed;
+      env.push(job);
+      queued.push_back(job);
+    }
+    env.expect_reg(kRegStatus, (5u << 8) | (1u << 16) | 1u, "STATUS before the command",
+                   0x1F1F03);
+
+    // Flush with ENABLE clear; the running job finishes or is killed ahead of them
+    env.write(kRegCtrl, command);
+    if (soft) {
+      env.expect_killed(running, oyx::kStatusSoftReset);
+    }
+    env.wait_all(4 * kJobTimeout, soft ? "soft reset records" : "flush records");
+    if (soft) {
+      wait_soft_reset_done(env);
+    }
+    check_flushed(env, running, queued);
+    env.expect_reg(kRegStatus, 0, "STATUS after the command");
+    env.expect_reg(kRegEntries, 0, "ENTRIES after the command");
+    env.write(kRegIrqStatus, 0xF);
+  }
+
+  env.log.info("running a job after the flush and the soft reset");
+  run_job(env, tiny_job(env, false), "job after the flush and the soft reset");
 }
 
 TB_TEST(soft_reset_mid_job, 4000000) {
