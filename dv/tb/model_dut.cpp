@@ -145,8 +145,10 @@ class ModelDut : public Dut {
   // Reset synchronizer
   bool sync1_ = false;
   bool sync2_ = false;
-  // Setup cycle of the pending APB access fell in reset
+  // The pending APB access was selected in reset
   bool stale_access_ = false;
+  // Clock edges since the internal reset ended, up to 2
+  int cycles_active_ = 0;
 
   // Registers and queues
   bool enable_ = false;
@@ -199,6 +201,7 @@ class ModelDut : public Dut {
 void ModelDut::reset_all() {
   sync1_ = false;
   sync2_ = false;
+  cycles_active_ = 0;
   enable_ = false;
   irq_status_ = 0;
   irq_enable_ = 0;
@@ -539,10 +542,10 @@ void ModelDut::drive(Pins& p) {
   const bool active = !in_reset();
   const bool access = active && p.psel && p.penable;
   const bool stale = access && stale_access_;
-  const bool wait = access && !stale && apb_wait(p.paddr, p.pwrite, p.pstrb);
+  const bool wait = access && (stale ? cycles_active_ == 0 : apb_wait(p.paddr, p.pwrite, p.pstrb));
   p.pready = active && !wait ? 1 : 0;
   p.prdata = access && !stale && !p.pwrite ? prdata_q_ : 0;
-  p.pslverr = access && (stale || (!wait && apb_error(p.paddr, p.pwrite, p.pstrb))) ? 1 : 0;
+  p.pslverr = access && !wait && (stale || apb_error(p.paddr, p.pwrite, p.pstrb)) ? 1 : 0;
 
   // Read address
   ar_valid_ = active && phase_ == Phase::kRead && !ar_todo_.empty() && rd_out_ < read_limit_;
@@ -592,14 +595,14 @@ void ModelDut::clock(Pins& p) {
   ++now_;
   if (!p.rst_n) {
     reset_all();
-    stale_access_ = p.psel && !p.penable ? true : stale_access_;
+    stale_access_ = p.psel ? true : stale_access_;
     return;
   }
   const bool was_in_reset = in_reset();
   sync2_ = sync1_;
   sync1_ = true;
   if (was_in_reset) {
-    stale_access_ = p.psel && !p.penable ? true : stale_access_;
+    stale_access_ = p.psel ? true : stale_access_;
     return;
   }
 
@@ -611,9 +614,11 @@ void ModelDut::clock(Pins& p) {
     prdata_q_ = reg_read(p.paddr);
   }
 
-  // Register access; one whose setup fell in reset completes with no effect
+  // Register access; one selected in reset completes in the second cycle with no effect
   const bool stale = stale_access_ && p.psel && p.penable;
-  stale_access_ = stale_access_ && !stale && !(p.psel && !p.penable);
+  const bool stale_done = stale && cycles_active_ > 0;
+  stale_access_ = stale_access_ && !stale_done && !(p.psel && !p.penable);
+  cycles_active_ = std::min(cycles_active_ + 1, 2);
   const bool access = !stale && p.psel && p.penable && !apb_wait(p.paddr, p.pwrite, p.pstrb);
   const bool full_write = p.pwrite && (p.pstrb & 0xF) == 0xF;
   copy_age_ = std::min(copy_age_ + 1, kCopyCycles);
