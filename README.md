@@ -288,6 +288,11 @@ port count and commit of each unit and part of both builds.
   select and MAC array before it can be cut into parts that fit (physical
   design guide, Parts of the 16-antenna whitening unit). The other units
   and parts have not been laid out yet.
+- The setup budgets of the ports between units do not compose. A unit laid
+  out alone may take 80% of the cycle from an input, and also to an output,
+  so a path from a register of one unit through logic on both sides of a
+  unit boundary is not bounded by one period. Only the hold budget is
+  shared between the two ends (physical design guide, Constraints).
 - The 8-antenna synthesis, gl-test and gl-reset figures are of commit
   c0f0018. The changes after it (the IQ buffer of oyx_eq in a module of its
   own, the zeroed odd QR operand of the 16-antenna build, the MAC array
