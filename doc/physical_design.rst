@@ -890,15 +890,21 @@ clock tree and the buffers added by the flow, and utilization is that area
 over the core area. Ports are the port bits of the laid-out netlist. The RTL
 column gives the commit that was laid out, and whether the netlist of the
 synthesis step of ``make pnr`` on that commit is the same as on the current
-RTL. The two netlists were compared line for line with the source-location
-attributes removed. A row with the same netlist is a layout of the current
-RTL. Commit 0beb8fb is the release 1.2 RTL. The comparison was made on
-commit f9e124f, and again on commit f344ab2 for oyx_regs, whose netlist
-changed with the VERSION value of release 1.3 (25,311 cells at the
-synthesis step against 25,167). The other rows were not compared again on
-f344ab2. Of the RTL changes after f9e124f, only the VERSION value and the
-reworked accumulate stage of oyx_wht_mac reach the 8-antenna build, and the
-parts of oyx_wht_mac already differ.
+RTL.
+
+Rows on commit a9c9b18 are laid out under the constraints of section
+Constraints. The RTL after that commit differs from it by one comment, so
+these rows are layouts of the current netlist. Rows marked "earlier
+constraints" were laid out before the ports between units were timed from a
+reference flop. An input from another unit then had a minimum delay of
+230.2 ps after the clock edge, which also applied to the AXI inputs of
+oyx_dma, and no output was checked for hold. Their hold figures therefore
+say nothing about a path between units, and these rows must be laid out
+again. For these rows the netlists were compared line for line with the
+source-location attributes removed, on commit f9e124f. Commit 0beb8fb is
+the release 1.2 RTL. Of the RTL changes after f9e124f, only the VERSION
+value and the reworked accumulate stage of oyx_wht_mac reach the 8-antenna
+build, and the parts of oyx_wht_mac already differ.
 
 .. list-table::
    :header-rows: 1
@@ -914,34 +920,34 @@ parts of oyx_wht_mac already differ.
      - Hold WC / BC
      - Result
    * - oyx_regs
-     - ad79e4a, netlist differs
-     - 25,394
-     - 956
-     - 4,208 um2
+     - a9c9b18, same netlist
+     - 25,491
+     - 958
+     - 4,199 um2
      - 41.6%
-     - +1,220 / +1,708 ps
-     - +75.9 / +22.3 ps
+     - +1,075 / +1,619 ps
+     - +32.6 / +21.7 ps
      - routed, no DRC, pass
    * - oyx_job
-     - d04f3dd, same netlist
-     - 23,662
-     - 2,422
-     - 3,403 um2
+     - a9c9b18, same netlist
+     - 23,560
+     - 2,424
+     - 3,398 um2
      - 42.2%
-     - +796 / +1,209 ps
-     - +76.7 / +36.1 ps
+     - +780 / +1,206 ps
+     - +33.8 / +23.2 ps
      - routed, no DRC, pass
    * - oyx_dma
-     - 0beb8fb, same netlist
-     - 17,718
-     - 1,735
-     - 3,309 um2
-     - 42.9%
-     - +774 / +1,340 ps
-     - +62.2 / +7.9 ps
+     - a9c9b18, same netlist
+     - 19,470
+     - 1,737
+     - 3,436 um2
+     - 44.5%
+     - +992 / +1,440 ps
+     - +31.6 / +14.6 ps
      - routed, no DRC, pass
    * - oyx_aug
-     - c0f0018, same netlist
+     - c0f0018, same netlist, earlier constraints
      - 40,216
      - 909
      - 5,914 um2
@@ -950,34 +956,34 @@ parts of oyx_wht_mac already differ.
      - +64.3 / +13.2 ps
      - routed, no DRC, pass
    * - oyx_rsqrt
-     - 0beb8fb, same netlist
-     - 20,484
-     - 178
-     - 2,694 um2
+     - a9c9b18, same netlist
+     - 20,488
+     - 180
+     - 2,695 um2
      - 40.2%
-     - +941 / +1,454 ps
-     - +49.0 / +25.0 ps
+     - +943 / +1,454 ps
+     - +42.8 / +24.6 ps
      - routed, no DRC, pass
    * - oyx_qrd_rest
-     - c0f0018, same netlist
-     - 15,176
+     - a9c9b18, same netlist
+     - 15,525
      - 2,308
-     - 2,352 um2
-     - 41.3%
-     - +226 / +1,208 ps
-     - +59.4 / +25.8 ps
+     - 2,378 um2
+     - 41.7%
+     - +360 / +1,207 ps
+     - +34.3 / +11.0 ps
      - routed, no DRC, pass
    * - oyx_qrd_lane
-     - c95e01c, same netlist
+     - a9c9b18, same netlist
      - 17,901
      - 403
      - 2,356 um2
      - 40.5%
-     - +608 / +1,411 ps
-     - +56.3 / +27.8 ps
+     - +436 / +1,314 ps
+     - +33.7 / +24.5 ps
      - routed, no DRC, pass
    * - oyx_filt
-     - ad79e4a, netlist differs
+     - ad79e4a, netlist differs, earlier constraints
      - 31,592
      - 1,292
      - 4,761 um2
@@ -986,16 +992,16 @@ parts of oyx_wht_mac already differ.
      - +57.3 / +17.3 ps
      - routed, no DRC, pass
    * - oyx_fbuf
-     - c95e01c, same netlist
-     - 7,550
+     - a9c9b18, same netlist
+     - 7,935
      - 2,323
-     - 2,300 um2
-     - 44.4%
-     - +1,210 / +1,695 ps
-     - +72.2 / +51.6 ps
+     - 2,328 um2
+     - 45.0%
+     - +1,028 / +1,593 ps
+     - +53.8 / +13.9 ps
      - routed, no DRC, pass
    * - oyx_eq_rest
-     - 37b5a84, netlist differs
+     - 37b5a84, netlist differs, earlier constraints
      - 33,102
      - 3,826
      - 6,435 um2
@@ -1004,7 +1010,7 @@ parts of oyx_wht_mac already differ.
      - +50.9 / +22.4 ps
      - routed, no DRC, pass
    * - oyx_eq_mac_rest
-     - c95e01c, same netlist
+     - c95e01c, same netlist, earlier constraints
      - 15,713
      - 2,406
      - 2,282 um2
@@ -1013,25 +1019,25 @@ parts of oyx_wht_mac already differ.
      - +48.7 / +30.6 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_lo
-     - f9e124f, same netlist
+     - a9c9b18, same netlist
      - 22,636
      - 1,192
      - 2,739 um2
      - 40.5%
-     - +540 / +1,398 ps
-     - +137 / +167 ps
+     - +393 / +1,309 ps
+     - +63.2 / +37.8 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_hi
-     - 0beb8fb, same netlist
+     - a9c9b18, same netlist
      - 22,629
-     - 1,190
+     - 1,192
      - 2,740 um2
      - 40.6%
-     - +572 / +1,404 ps
-     - +127 / +160 ps
+     - +428 / +1,317 ps
+     - +50.9 / +30.1 ps
      - routed, no DRC, pass
    * - oyx_demap
-     - d04f3dd, same netlist
+     - d04f3dd, same netlist, earlier constraints
      - 36,041
      - 458
      - 4,409 um2
@@ -1040,16 +1046,16 @@ parts of oyx_wht_mac already differ.
      - +68.2 / +32.5 ps
      - routed, no DRC, pass
    * - oyx_pack
-     - c0f0018, same netlist
-     - 13,614
+     - a9c9b18, same netlist
+     - 13,606
      - 1,394
-     - 1,799 um2
-     - 41.7%
-     - +874 / +1,454 ps
-     - +53.7 / +39.9 ps
+     - 1,794 um2
+     - 41.6%
+     - +752 / +1,450 ps
+     - +42.3 / +26.5 ps
      - routed, no DRC, pass
    * - oyx_wht_rest
-     - d04f3dd
+     - d04f3dd, earlier constraints
      - 18,932 at synthesis
      - 7,265
      - 3,939 um2 after CTS
@@ -1058,7 +1064,7 @@ parts of oyx_wht_mac already differ.
      - not routed
      - global routing fails, 31,082 overflows
    * - oyx_wht_stage
-     - c0f0018, netlist differs
+     - c0f0018, netlist differs, earlier constraints
      - 16,902
      - 1,841
      - 3,018 um2
@@ -1067,7 +1073,7 @@ parts of oyx_wht_mac already differ.
      - +72.7 / +27.5 ps
      - routed, no DRC, pass
    * - oyx_wht_factor_rest
-     - f9e124f, same netlist
+     - f9e124f, same netlist, earlier constraints
      - 17,845
      - 2,195
      - 2,034 um2
@@ -1076,7 +1082,7 @@ parts of oyx_wht_mac already differ.
      - +64.6 / +41.6 ps
      - routed, no DRC, pass
    * - oyx_wht_factor_seq
-     - f9e124f, same netlist
+     - f9e124f, same netlist, earlier constraints
      - 12,756
      - 714
      - 1,664 um2
@@ -1085,7 +1091,7 @@ parts of oyx_wht_mac already differ.
      - +51.4 / +31.2 ps
      - routed, no DRC, pass
    * - oyx_wht_mac_rest
-     - 0beb8fb, netlist differs
+     - 0beb8fb, netlist differs, earlier constraints
      - 22,140
      - 3,606
      - 2,790 um2
@@ -1094,7 +1100,7 @@ parts of oyx_wht_mac already differ.
      - +62.2 / +28.8 ps
      - routed, no DRC, pass
    * - oyx_wht_mul_lo
-     - 0beb8fb, netlist differs
+     - 0beb8fb, netlist differs, earlier constraints
      - 13,883
      - 758
      - 1,651 um2
@@ -1103,7 +1109,7 @@ parts of oyx_wht_mac already differ.
      - +179 / +194 ps
      - routed, no DRC, pass
    * - oyx_wht_mul_hi
-     - 0beb8fb, netlist differs
+     - 0beb8fb, netlist differs, earlier constraints
      - 13,730
      - 758
      - 1,635 um2
@@ -1112,9 +1118,9 @@ parts of oyx_wht_mac already differ.
      - +184 / +193 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. 21 of the 22 rows are routed and pass, and 15
-of them are layouts of the current RTL. The other rows differ from it as
-follows:
+``make pnr`` does not pass. Ten of the 22 rows are routed and pass under the
+current constraints. The rows under the earlier constraints have not been
+laid out again, and some of them also differ from the current netlist:
 
 * oyx_filt and oyx_eq_rest were laid out before the 16-antenna work, which
   added generate branches and widths derived from MaxM to their files. At
@@ -1148,8 +1154,14 @@ two metal spacing violations next to clk_i. On two layers it routes without
 a violation. oyx_aug and oyx_fbuf were laid out with their ports on M4 and
 M5, which held them.
 
-The hold slack of oyx_dma at BC after routing is +7.9 ps, below the 20 ps
-margin of the last hold repair. It is positive, so the row passes.
+Under the current constraints the flow added 2,271 hold buffers to
+oyx_dma, 2,021 after the clock tree and 250 after global routing. 1,076 of
+them delay the LLR write data from oyx_pack into the register files of the
+write buffer, whose hold time is 50 ps, 673 delay the AXI read data, whose
+block ports keep the minimum delay of 5% of the period, and 513 are on paths
+inside the unit. oyx_dma grew from 17,718 to 19,470 cells, oyx_fbuf from
+7,550 to 7,935 and oyx_qrd_rest from 15,176 to 15,525. The other units laid
+out again changed by fewer than 100 cells.
 
 The route steps below ran with 2 router threads (``PNR_CORES=2``) on an
 8-core, 24 GB machine that also ran other layouts, builds and tests, so
@@ -1163,7 +1175,9 @@ use, in which the layouts ran at a raised priority. oyx_qrd_lane,
 oyx_eq_mac_rest, oyx_fbuf, oyx_eq_mul_lo, oyx_wht_factor_seq and
 oyx_wht_factor_rest (the second layout, on commit f9e124f) routed at the
 end of that round, when fewer jobs ran. The route of oyx_aug in that round was stopped for 23 minutes
-while memory ran short. Earlier layouts with more threads are given for
+while memory ran short. The rows on commit a9c9b18 come from
+one round of three or four layouts at a time beside the tests, without
+swap. Earlier layouts with more threads are given for
 comparison.
 
 .. list-table::
@@ -1254,6 +1268,46 @@ comparison.
      - 24 min
      - 6.8 GB
      - 2
+   * - oyx_regs (a9c9b18)
+     - 56 min
+     - 9.0 GB
+     - 2
+   * - oyx_job (a9c9b18)
+     - 46 min
+     - 8.0 GB
+     - 2
+   * - oyx_dma (a9c9b18)
+     - 38 min
+     - 6.7 GB
+     - 2
+   * - oyx_rsqrt (a9c9b18)
+     - 29 min
+     - 6.4 GB
+     - 2
+   * - oyx_qrd_rest (a9c9b18)
+     - 27 min
+     - 5.3 GB
+     - 2
+   * - oyx_qrd_lane (a9c9b18)
+     - 26 min
+     - 5.9 GB
+     - 2
+   * - oyx_fbuf (a9c9b18)
+     - 21 min
+     - 3.8 GB
+     - 2
+   * - oyx_eq_mul_lo (a9c9b18)
+     - 20 min
+     - 6.8 GB
+     - 2
+   * - oyx_eq_mul_hi (a9c9b18)
+     - 28 min
+     - 6.7 GB
+     - 2
+   * - oyx_pack (a9c9b18)
+     - 40 min
+     - 5.2 GB
+     - 2
 
 Layout results of the 16-antenna build
 --------------------------------------
@@ -1268,6 +1322,9 @@ no negative setup or hold slack at WC and BC. Each RTL commit was compared
 with commit f344ab2 as for the 8-antenna table, and every row has the same
 netlist. The route of oyx_aug ran with 3 router threads, the others with 2,
 two layouts at a time beside the tests and a synthesis of the block.
+Every row of this table was laid out under the earlier constraints of the
+section Layout results, and none has been laid out again. oyx_rsqrt keeps
+the row of the 8-antenna table.
 
 .. list-table::
    :header-rows: 1

@@ -163,8 +163,8 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: whitening unit, worst setup slack at WC before placement | no negative slack | -47 ps over 3 endpoints, commit abfcb90 (known issue) | synth RX16=1 SYNTH_UNIT=oyx_wht |
 | 16-antenna build: whitening MAC array alone, same | no negative slack | +110 ps, commit abfcb90 | synth RX16=1 SYNTH_UNIT=oyx_wht_mac |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
-| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 21 of 22, each on an earlier commit, 1 fails (known issue) | pnr |
-| 16-antenna build: units and parts routed, same checks | all 29 | 9 on the current netlist and oyx_rsqrt on its 8-antenna layout, 2 above the cell limit, 17 not laid out yet (known issue) | pnr RX16=1 |
+| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 10 of 22 under the current constraints, 11 under earlier constraints only, 1 fails (known issue) | pnr |
+| 16-antenna build: units and parts routed, same checks | all 29 | 9 on the current netlist under earlier constraints only, oyx_rsqrt on its 8-antenna layout, 2 above the cell limit, 17 not laid out yet (known issue) | pnr RX16=1 |
 | Netlist leaves reset with control outputs known | pass | pass, 203 cycles, netlist of commit c0f0018 | gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,247 cycles, netlist of commit c0f0018 | gl-test |
 
@@ -178,7 +178,10 @@ oyx_qrd at two lanes as oyx_qrd_rest and oyx_qrd_lane (lane 0), oyx_eq at
 one layer per cycle as oyx_eq_rest, oyx_eq_mac_rest, oyx_eq_mul_lo and
 oyx_eq_mul_hi, and oyx_wht as oyx_wht_rest, oyx_wht_stage,
 oyx_wht_factor_rest, oyx_wht_factor_seq, oyx_wht_mac_rest, oyx_wht_mul_lo
-and oyx_wht_mul_hi. 21 of the 22 route and pass, and oyx_wht_rest does not
+and oyx_wht_mul_hi. Under the current constraints, which time the ports
+between units from a reference flop of each unit (physical design guide,
+section Constraints), oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_qrd_rest, oyx_qrd_lane, oyx_fbuf, oyx_eq_mul_lo, oyx_eq_mul_hi and oyx_pack route and pass. The other 11 route and
+pass only under the earlier constraints, and oyx_wht_rest does not route
 (known issues). Lane 1 of oyx_qrd at two lanes is in no part.
 
 The 16-antenna build (`RX16=1 make pnr`) has its own partition of 29 units
@@ -190,7 +193,8 @@ and pass on the current netlist: oyx_aug, oyx_qrd_lane, oyx_qrd_rest,
 oyx_fbuf, oyx_filt_trees, oyx_eq_sample, oyx_eq_mul_0, oyx_eq_mul_1 and
 oyx_eq_mul_2.
 oyx_qrd_rest and oyx_fbuf route at 25% and 30% utilization, after first
-layouts at 40% ended global routing with overflows. The whitening unit
+layouts at 40% ended global routing with overflows. All of these were laid
+out under the earlier constraints. The whitening unit
 cannot be laid out from the current RTL,
 because two of its parts are above the cell limit, and the rest of the
 build has not been laid out yet.
@@ -267,22 +271,23 @@ port count and commit of each unit and part of both builds.
   hold buffer of the clock tree step could not be legalized (DPL-0036). It
   needs a cut that keeps the MAC array with the fold (physical design guide,
   section Parts of the whitening unit).
-- make pnr does not pass on the 8-antenna build. 21 of its 22 units and
-  parts are routed and pass, and 14 of them are layouts of the current
-  RTL: the netlist that make pnr's synthesis step gives on the commit laid
-  out is the same as on the current RTL (physical design guide, Layout
-  results). The other seven differ: oyx_regs by the VERSION value of this
-  release, oyx_filt and oyx_eq_rest by the 16-antenna generate branches,
-  which keep their 8-antenna gate counts before mapping, and four parts of
-  oyx_wht by the request fields and generate branches of the 16-antenna
-  whitening unit (6 to 338 cells at synthesis). Since the 16-lane
-  accumulate was reworked, make synth SYNTH_UNIT=oyx_wht_mac maps the
-  8-antenna array to 580 fewer cells, and its parts have not been compared
-  with their layouts again. oyx_wht_rest fails (above), and lane 1 of
-  oyx_qrd at two lanes is in no part.
+- make pnr does not pass on the 8-antenna build. Since the ports between
+  units are timed from a reference flop of each unit, so that the hold
+  checks of two layouts cover the path between them, 10 of its 22 units and
+  parts have been laid out again and pass (oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_qrd_rest, oyx_qrd_lane, oyx_fbuf, oyx_eq_mul_lo, oyx_eq_mul_hi and oyx_pack, commit a9c9b18).
+  The other 11 were routed and passed under the earlier constraints, in
+  which an input from another unit, the AXI inputs of oyx_dma included, had
+  a minimum delay of 230.2 ps and no output was checked for hold, and they
+  have not been laid out again. Six of those also differ from the current
+  netlist: oyx_filt and oyx_eq_rest by the 16-antenna generate branches,
+  and four parts of oyx_wht by the request fields and generate branches of
+  the 16-antenna whitening unit (physical design guide, Layout results).
+  oyx_wht_rest fails (above), and lane 1 of oyx_qrd at two lanes is in no
+  part.
 - make pnr does not pass on the 16-antenna build (RX16=1). Of its 29 units
-  and parts, 9 are routed and pass on the current netlist and oyx_rsqrt
-  keeps its 8-antenna layout (Layout section above). oyx_wht_rest (317,257 cells) and oyx_wht_mac_rest
+  and parts, 9 are routed and pass on the current netlist, under the
+  earlier constraints only, and oyx_rsqrt keeps its 8-antenna layout
+  (Layout section above). oyx_wht_rest (317,257 cells) and oyx_wht_mac_rest
   (103,340 cells) are above the 40,000-cell limit. The whitening unit
   needs RTL that narrows what crosses between its factor contexts, operand
   select and MAC array before it can be cut into parts that fit (physical
