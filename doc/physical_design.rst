@@ -892,19 +892,18 @@ column gives the commit that was laid out, and whether the netlist of the
 synthesis step of ``make pnr`` on that commit is the same as on the current
 RTL.
 
-Rows on commit a9c9b18 are laid out under the constraints of section
-Constraints. The RTL after that commit differs from it by one comment, so
-these rows are layouts of the current netlist. Rows marked "earlier
-constraints" were laid out before the ports between units were timed from a
-reference flop. An input from another unit then had a minimum delay of
-230.2 ps after the clock edge, which also applied to the AXI inputs of
-oyx_dma, and no output was checked for hold. Their hold figures therefore
-say nothing about a path between units, and these rows must be laid out
-again. For these rows the netlists were compared line for line with the
-source-location attributes removed, on commit f9e124f. Commit 0beb8fb is
-the release 1.2 RTL. Of the RTL changes after f9e124f, only the VERSION
-value and the reworked accumulate stage of oyx_wht_mac reach the 8-antenna
-build, and the parts of oyx_wht_mac already differ.
+Rows on commits a9c9b18 and d52f7e6 are laid out under the constraints of
+section Constraints. The RTL of d52f7e6 is the current RTL, and that of
+a9c9b18 differs from it by one comment, so these rows are layouts of the
+current netlist. Rows marked "earlier constraints" were laid out before the
+ports between units were timed from a reference flop. An input from another
+unit then had a minimum delay of 230.2 ps after the clock edge, which also
+applied to the AXI inputs of oyx_dma, and no output was checked for hold.
+Their hold figures therefore say nothing about a path between units, and
+these rows must be laid out again. For these rows the netlists were
+compared line for line with the source-location attributes removed, on
+commit f9e124f. Of the RTL changes after f9e124f, only the VERSION value
+and the reworked accumulate stage of oyx_wht_mac reach the 8-antenna build.
 
 .. list-table::
    :header-rows: 1
@@ -947,13 +946,13 @@ build, and the parts of oyx_wht_mac already differ.
      - +31.6 / +14.6 ps
      - routed, no DRC, pass
    * - oyx_aug
-     - c0f0018, same netlist, earlier constraints
-     - 40,216
+     - d52f7e6, same netlist
+     - 39,680
      - 909
-     - 5,914 um2
-     - 41.0%
-     - +270 / +1,392 ps
-     - +64.3 / +13.2 ps
+     - 5,875 um2
+     - 40.8%
+     - +262 / +1,295 ps
+     - +29.5 / +13.5 ps
      - routed, no DRC, pass
    * - oyx_rsqrt
      - a9c9b18, same netlist
@@ -983,13 +982,13 @@ build, and the parts of oyx_wht_mac already differ.
      - +33.7 / +24.5 ps
      - routed, no DRC, pass
    * - oyx_filt
-     - ad79e4a, netlist differs, earlier constraints
-     - 31,592
-     - 1,292
-     - 4,761 um2
-     - 41.9%
-     - +883 / +1,494 ps
-     - +57.3 / +17.3 ps
+     - d52f7e6, same netlist
+     - 30,994
+     - 1,294
+     - 4,703 um2
+     - 41.4%
+     - +796 / +1,708 ps
+     - +23.4 / +3.4 ps
      - routed, no DRC, pass
    * - oyx_fbuf
      - a9c9b18, same netlist
@@ -1001,22 +1000,22 @@ build, and the parts of oyx_wht_mac already differ.
      - +53.8 / +13.9 ps
      - routed, no DRC, pass
    * - oyx_eq_rest
-     - 37b5a84, netlist differs, earlier constraints
-     - 33,102
-     - 3,826
-     - 6,435 um2
-     - 44.3%
-     - +695 / +1,326 ps
-     - +50.9 / +22.4 ps
+     - d52f7e6, same netlist
+     - 30,959
+     - 3,828
+     - 6,286 um2
+     - 43.1%
+     - +683 / +1,322 ps
+     - +48.3 / +18.0 ps
      - routed, no DRC, pass
    * - oyx_eq_mac_rest
-     - c95e01c, same netlist, earlier constraints
-     - 15,713
+     - d52f7e6, same netlist
+     - 16,943
      - 2,406
-     - 2,282 um2
-     - 44.2%
-     - +1,146 / +1,640 ps
-     - +48.7 / +30.6 ps
+     - 2,371 um2
+     - 45.9%
+     - +981 / +1,574 ps
+     - +20.1 / +18.8 ps
      - routed, no DRC, pass
    * - oyx_eq_mul_lo
      - a9c9b18, same netlist
@@ -1064,13 +1063,13 @@ build, and the parts of oyx_wht_mac already differ.
      - not routed
      - global routing fails, 31,082 overflows
    * - oyx_wht_stage
-     - c0f0018, netlist differs, earlier constraints
-     - 16,902
-     - 1,841
-     - 3,018 um2
-     - 42.1%
-     - +485 / +1,068 ps
-     - +72.7 / +27.5 ps
+     - d52f7e6, same netlist
+     - 17,267
+     - 1,847
+     - 3,041 um2
+     - 42.4%
+     - +474 / +1,053 ps
+     - +19.5 / +18.2 ps
      - routed, no DRC, pass
    * - oyx_wht_factor_rest
      - f9e124f, same netlist, earlier constraints
@@ -1082,61 +1081,50 @@ build, and the parts of oyx_wht_mac already differ.
      - +64.6 / +41.6 ps
      - routed, no DRC, pass
    * - oyx_wht_factor_seq
-     - f9e124f, same netlist, earlier constraints
-     - 12,756
+     - d52f7e6, same netlist
+     - 12,759
      - 714
      - 1,664 um2
      - 41.2%
-     - +264 / +1,189 ps
-     - +51.4 / +31.2 ps
+     - +429 / +1,282 ps
+     - +30.8 / +21.4 ps
      - routed, no DRC, pass
    * - oyx_wht_mac_rest
-     - 0beb8fb, netlist differs, earlier constraints
-     - 22,140
-     - 3,606
-     - 2,790 um2
-     - 44.2%
-     - +872 / +1,313 ps
-     - +62.2 / +28.8 ps
+     - d52f7e6, same netlist
+     - 22,451
+     - 3,626
+     - 2,822 um2
+     - 44.1%
+     - +869 / +1,314 ps
+     - +26.2 / +23.6 ps
      - routed, no DRC, pass
    * - oyx_wht_mul_lo
-     - 0beb8fb, netlist differs, earlier constraints
-     - 13,883
-     - 758
-     - 1,651 um2
+     - d52f7e6, same netlist
+     - 13,369
+     - 760
+     - 1,594 um2
      - 39.5%
-     - +674 / +1,446 ps
-     - +179 / +194 ps
+     - +461 / +1,323 ps
+     - +79.7 / +35.4 ps
      - routed, no DRC, pass
    * - oyx_wht_mul_hi
-     - 0beb8fb, netlist differs, earlier constraints
-     - 13,730
-     - 758
-     - 1,635 um2
-     - 39.5%
-     - +530 / +1,376 ps
-     - +184 / +193 ps
+     - d52f7e6, same netlist
+     - 13,558
+     - 760
+     - 1,613 um2
+     - 39.3%
+     - +429 / +1,322 ps
+     - +86.0 / +42.2 ps
      - routed, no DRC, pass
 
-``make pnr`` does not pass. Ten of the 22 rows are routed and pass under the
-current constraints. The rows under the earlier constraints have not been
-laid out again, and some of them also differ from the current netlist:
+``make pnr`` does not pass. 19 of the 22 rows are routed and pass under the
+current constraints. oyx_demap and oyx_wht_factor_rest have not been laid
+out again: the layouts on commit d52f7e6 ran three, at times four, at a
+time, as many as 24 GB holds, and did not reach oyx_demap, and the route of
+oyx_wht_factor_rest was stopped once when memory ran short and again at the
+end of the round. Their rows under the earlier constraints are of the
+current netlist.
 
-* oyx_filt and oyx_eq_rest were laid out before the 16-antenna work, which
-  added generate branches and widths derived from MaxM to their files. At
-  MaxM = 8 each keeps its gate counts by type in a Yosys synthesis without
-  ABC, but the mapped netlists differ (oyx_filt has 177 more cells at
-  synthesis).
-* The whitening unit of 16 antennas added fields to the MAC request of
-  oyx_wht, which the 8-antenna clients drive with zero, and generate
-  branches to its MAC array. Four parts of oyx_wht therefore differ from
-  their layouts by 6 cells (oyx_wht_stage) to 338 cells (oyx_wht_mac_rest)
-  at synthesis, as compared on commit f9e124f. The per-lane controls of the 16-lane array
-  were added after that comparison. Its registered base and carry-select
-  accumulate, added later still, keep the gate counts by type of
-  oyx_wht_mac at MaxM = 8 in a Yosys synthesis without ABC, but
-  ``make synth SYNTH_UNIT=oyx_wht_mac`` now maps it to 45,514 cells
-  (5,587 um2) instead of 46,094 (5,645 um2).
 * oyx_wht_rest does not route after two layouts of its new cut (see Parts
   of the whitening unit).
 * Lane 1 of oyx_qrd at two lanes is in no part.
@@ -1160,8 +1148,21 @@ them delay the LLR write data from oyx_pack into the register files of the
 write buffer, whose hold time is 50 ps, 673 delay the AXI read data, whose
 block ports keep the minimum delay of 5% of the period, and 513 are on paths
 inside the unit. oyx_dma grew from 17,718 to 19,470 cells, oyx_fbuf from
-7,550 to 7,935 and oyx_qrd_rest from 15,176 to 15,525. The other units laid
-out again changed by fewer than 100 cells.
+7,550 to 7,935 and oyx_qrd_rest from 15,176 to 15,525. oyx_regs, oyx_job,
+oyx_rsqrt, oyx_qrd_lane, oyx_eq_mul_lo, oyx_eq_mul_hi and oyx_pack changed
+by fewer than 100 cells. Of the layouts on commit d52f7e6, the flow added
+1,500 hold buffers to oyx_eq_mac_rest, 1,108 to oyx_eq_rest, 860 to
+oyx_wht_stage, 421 to oyx_aug,
+230 to oyx_filt and fewer than 10 to each of oyx_wht_factor_seq,
+oyx_wht_mac_rest, oyx_wht_mul_lo and oyx_wht_mul_hi. Against their layouts under the earlier
+constraints, on the same netlist, oyx_eq_mac_rest has 1,230 cells more,
+oyx_aug 536 fewer and oyx_wht_factor_seq 3 more. oyx_filt, oyx_eq_rest, oyx_wht_stage,
+oyx_wht_mac_rest and the multiplier parts of oyx_wht also changed netlist
+since (oyx_wht_stage has
+365 cells more, oyx_eq_rest 2,143 fewer). The earlier layouts are not at
+hand, so where the cells went was not compared. oyx_filt has the thinnest hold slack of the block at BC,
++3.4 ps, on a path from the row sums of its tree into a register file
+macro.
 
 The route steps below ran with 2 router threads (``PNR_CORES=2``) on an
 8-core, 24 GB machine that also ran other layouts, builds and tests, so
@@ -1177,7 +1178,9 @@ oyx_wht_factor_rest (the second layout, on commit f9e124f) routed at the
 end of that round, when fewer jobs ran. The route of oyx_aug in that round was stopped for 23 minutes
 while memory ran short. The rows on commit a9c9b18 come from
 one round of three or four layouts at a time beside the tests, without
-swap. Earlier layouts with more threads are given for
+swap. The rows on commit d52f7e6 come from one round of three, at times
+four, layouts at a time, without other jobs and without swap; oyx_aug ran
+with 3 router threads. Earlier layouts with more threads are given for
 comparison.
 
 .. list-table::
@@ -1307,6 +1310,42 @@ comparison.
    * - oyx_pack (a9c9b18)
      - 40 min
      - 5.2 GB
+     - 2
+   * - oyx_aug (d52f7e6)
+     - 52 min
+     - 12.5 GB
+     - 3
+   * - oyx_filt (d52f7e6)
+     - 49 min
+     - 9.7 GB
+     - 2
+   * - oyx_eq_rest (d52f7e6)
+     - 56 min
+     - 10.8 GB
+     - 2
+   * - oyx_wht_stage (d52f7e6)
+     - 39 min
+     - 6.1 GB
+     - 2
+   * - oyx_wht_factor_seq (d52f7e6)
+     - 38 min
+     - 5.2 GB
+     - 2
+   * - oyx_wht_mul_lo (d52f7e6)
+     - 19 min
+     - 5.0 GB
+     - 2
+   * - oyx_wht_mul_hi (d52f7e6)
+     - 21 min
+     - 6.1 GB
+     - 2
+   * - oyx_eq_mac_rest (d52f7e6)
+     - 22 min
+     - 5.6 GB
+     - 2
+   * - oyx_wht_mac_rest (d52f7e6)
+     - 41 min
+     - 7.2 GB
      - 2
 
 Layout results of the 16-antenna build

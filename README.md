@@ -163,7 +163,7 @@ It runs the tests with `make --no-print-directory test`.
 | 16-antenna build: whitening unit, worst setup slack at WC before placement | no negative slack | -47 ps over 3 endpoints, commit abfcb90 (known issue) | synth RX16=1 SYNTH_UNIT=oyx_wht |
 | 16-antenna build: whitening MAC array alone, same | no negative slack | +110 ps, commit abfcb90 | synth RX16=1 SYNTH_UNIT=oyx_wht_mac |
 | Area added by interpolation | at most 4% | about 3,370 um2 (3.9%) | synth |
-| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 10 of 22 under the current constraints, 11 under earlier constraints only, 1 fails (known issue) | pnr |
+| Units and parts routed, no DRC, no negative slack at WC and BC | all 22 | 19 of 22 under the current constraints, 2 under earlier constraints only, 1 fails (known issue) | pnr |
 | 16-antenna build: units and parts routed, same checks | all 29 | 9 on the current netlist under earlier constraints only, oyx_rsqrt on its 8-antenna layout, 2 above the cell limit, 17 not laid out yet (known issue) | pnr RX16=1 |
 | Netlist leaves reset with control outputs known | pass | pass, 203 cycles, netlist of commit c0f0018 | gl-reset |
 | Netlist runs job_2x2_qpsk_start | pass | pass, 2,247 cycles, netlist of commit c0f0018 | gl-test |
@@ -180,9 +180,10 @@ oyx_eq_mul_hi, and oyx_wht as oyx_wht_rest, oyx_wht_stage,
 oyx_wht_factor_rest, oyx_wht_factor_seq, oyx_wht_mac_rest, oyx_wht_mul_lo
 and oyx_wht_mul_hi. Under the current constraints, which time the ports
 between units from a reference flop of each unit (physical design guide,
-section Constraints), oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_qrd_rest, oyx_qrd_lane, oyx_fbuf, oyx_eq_mul_lo, oyx_eq_mul_hi and oyx_pack route and pass. The other 11 route and
-pass only under the earlier constraints, and oyx_wht_rest does not route
-(known issues). Lane 1 of oyx_qrd at two lanes is in no part.
+section Constraints), 19 of them route and pass. oyx_demap and
+oyx_wht_factor_rest route and pass only under the earlier constraints, and
+oyx_wht_rest does not route (known issues). Lane 1 of oyx_qrd at two lanes
+is in no part.
 
 The 16-antenna build (`RX16=1 make pnr`) has its own partition of 29 units
 and parts: oyx_eq in multiplier quarters and in parts that keep the
@@ -273,17 +274,16 @@ port count and commit of each unit and part of both builds.
   section Parts of the whitening unit).
 - make pnr does not pass on the 8-antenna build. Since the ports between
   units are timed from a reference flop of each unit, so that the hold
-  checks of two layouts cover the path between them, 10 of its 22 units and
-  parts have been laid out again and pass (oyx_regs, oyx_job, oyx_dma, oyx_rsqrt, oyx_qrd_rest, oyx_qrd_lane, oyx_fbuf, oyx_eq_mul_lo, oyx_eq_mul_hi and oyx_pack, commit a9c9b18).
-  The other 11 were routed and passed under the earlier constraints, in
-  which an input from another unit, the AXI inputs of oyx_dma included, had
-  a minimum delay of 230.2 ps and no output was checked for hold, and they
-  have not been laid out again. Six of those also differ from the current
-  netlist: oyx_filt and oyx_eq_rest by the 16-antenna generate branches,
-  and four parts of oyx_wht by the request fields and generate branches of
-  the 16-antenna whitening unit (physical design guide, Layout results).
-  oyx_wht_rest fails (above), and lane 1 of oyx_qrd at two lanes is in no
-  part.
+  checks of two layouts cover the path between them, 19 of its 22 units and
+  parts have been laid out again and pass, on the current netlist (commits
+  a9c9b18 and d52f7e6). oyx_demap and oyx_wht_factor_rest have not been laid
+  out again: the two rounds of layouts under the current constraints, three
+  or four at a time in 24 GB, did not complete them. Their last layouts, on
+  the current netlist under the earlier constraints (an input from another
+  unit had a minimum delay of 230.2 ps, and no output was checked for hold),
+  routed and passed with hold slacks of +68.2 / +32.5 ps and +64.6 / +41.6
+  ps at WC / BC. oyx_wht_rest fails (above), and lane 1 of oyx_qrd at two
+  lanes is in no part.
 - make pnr does not pass on the 16-antenna build (RX16=1). Of its 29 units
   and parts, 9 are routed and pass on the current netlist, under the
   earlier constraints only, and oyx_rsqrt keeps its 8-antenna layout
